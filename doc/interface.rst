@@ -122,7 +122,7 @@ offset     name                    class  reset   fields
 =========  ======================  =====  ======  =============================================================
 0x000      ID                      RO     see     ``[31:0]`` 0x4C565444
 0x004      CTRL                    live   0       ``[0]`` RUN. ``[1]`` COMMIT, write 1 to request a commit, reads 0
-0x008      STATUS                  RO     0       ``[0]`` RUN. ``[1]`` GEOM_PENDING. ``[2]`` current bank. ``[12:8]`` records in the queue. ``[19:16]`` epoch
+0x008      STATUS                  RO     0       ``[0]`` RUN. ``[1]`` GEOM_PENDING. ``[2]`` current bank. ``[12:8]`` records in the queue. ``[19:16]`` epoch, 0 after reset and advanced when RUN rises
 0x00C      CODE_EN                 live   0       ``[N_CODES-1:0]`` code enables
 0x010      IRQ_STATUS              W1C    0       causes, see below
 0x014      IRQ_ENABLE              live   0       ``[5:0]`` one enable per cause
@@ -169,11 +169,14 @@ k      name         counts
 Geometry banks
 ~~~~~~~~~~~~~~
 
-The block holds two active copies (banks) of the geometry registers. Writing
-COMMIT copies the shadow registers into the bank that no open window, queued
-job or solve still uses, and makes it current. A window uses the bank that
+The block holds two active copies (banks) of the geometry registers. Bank 0
+is current after reset. Writing COMMIT copies the shadow registers into the
+bank that is not current, once no open window, queued job or solve still uses
+it, and then makes that bank current. The first commit after reset therefore
+fills bank 1. A window uses the bank that
 was current when it opened, until its record has been built. While both banks
-are in use, the commit waits and STATUS.GEOM_PENDING is high. Each commit
+are in use, the commit waits and STATUS.GEOM_PENDING is high. A COMMIT
+written while one is pending is merged into it. Each commit
 also computes the bank's association window (see the datapath specification),
 which takes at most 64 cycles. STATUS.GEOM_PENDING stays high until the bank
 is current. You must commit once before the first ping.

@@ -7,7 +7,6 @@ package lv_pkg;
   localparam int unsigned MAX_CODES = 8;
   localparam int unsigned CH_W = 3;
   localparam int unsigned CODE_W = 3;
-  localparam int unsigned MAX_CHIPS = 511;
   localparam int unsigned CHIP_BITS = 512;
   localparam int unsigned CODE_LEN_W = 9;
 
@@ -34,16 +33,17 @@ package lv_pkg;
 
   // DDC
   localparam int unsigned DDC_TAPS = 63;
-  localparam int unsigned DDC_DECIM = 8;
   localparam int unsigned NCO_W = 32;
   localparam int unsigned TRIG_W = 16;
   localparam int unsigned COEF_W = 18;
   localparam int unsigned DDC_SHIFT_W = 5;
+  // verilator lint_off UNUSEDPARAM
+  // The cycle budget is checked by an assertion, not used by the logic.
   localparam int unsigned DDC_CYCLES = 256;
+  // verilator lint_on UNUSEDPARAM
 
   // Correlator
   localparam int unsigned SAMPLES_PER_CHIP = 4;
-  localparam int unsigned DELAY_DEPTH = 2048;
 
   // Detector
   localparam int unsigned CFAR_GUARD = 8;
@@ -58,7 +58,10 @@ package lv_pkg;
   localparam int unsigned FLOOR_MANT_W = 16;
   localparam int unsigned GATE_SHIFT_W = 6;
   localparam int unsigned CANDIDATES = 4;
+  // verilator lint_off UNUSEDPARAM
+  // The detector multiplies by this constant as a sum of shifts.
   localparam int unsigned FIRST_PATH_NUM = 4135;
+  // verilator lint_on UNUSEDPARAM
   localparam int unsigned FIRST_PATH_SHIFT = 16;
   localparam int unsigned DELTA_W = 13;
   localparam int unsigned W_DET_W = 12;

@@ -4,8 +4,11 @@ interface lv_cfg_if #(
     parameter int unsigned N_CH = 8,
     parameter int unsigned N_CODES = 8
 ) (
+    // verilator lint_off UNUSEDSIGNAL
+    // Clock and reset are carried for the bound checkers only.
     input logic clk,
     input logic rst_n
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   import lv_pkg::*;

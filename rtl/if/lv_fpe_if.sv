@@ -1,8 +1,11 @@
 // Issue and read-out port of the floating-point engine
 
 interface lv_fpe_if (
+    // verilator lint_off UNUSEDSIGNAL
+    // Clock and reset are carried for the bound checkers only.
     input logic clk,
     input logic rst_n
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   import lv_pkg::*;
@@ -17,7 +20,7 @@ interface lv_fpe_if (
   logic [31:0] rd_data;
   logic [FPE_PREDS-1:0] preds;
 
-  modport solve(output main_op, long_op, ext_data, rd_addr, input rd_data, preds);
+  modport solver(output main_op, long_op, ext_data, rd_addr, input rd_data, preds);
   modport fpe(input main_op, long_op, ext_data, rd_addr, output rd_data, preds);
   modport monitor(input main_op, long_op, ext_data, rd_addr, rd_data, preds);
 

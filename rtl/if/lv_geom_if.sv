@@ -3,8 +3,11 @@
 interface lv_geom_if #(
     parameter int unsigned N_CH = 8
 ) (
+    // verilator lint_off UNUSEDSIGNAL
+    // Clock and reset are carried for the bound checkers only.
     input logic clk,
     input logic rst_n
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   import lv_pkg::*;
@@ -23,7 +26,7 @@ interface lv_geom_if #(
 
   modport regs(output x, y, z, window, scale, current, input assoc_busy, solve_busy);
   modport assoc(input window, scale, current, output assoc_busy);
-  modport solve(input x, y, z, output solve_busy);
+  modport solver(input x, y, z, output solve_busy);
   modport monitor(input x, y, z, window, scale, current, assoc_busy, solve_busy);
 
 endinterface

@@ -3,8 +3,11 @@
 interface lv_stream_if #(
     parameter type payload_t = logic
 ) (
+    // verilator lint_off UNUSEDSIGNAL
+    // Clock and reset are carried for the bound checkers only.
     input logic clk,
     input logic rst_n
+    // verilator lint_on UNUSEDSIGNAL
 );
 
   logic valid;
