@@ -1,0 +1,225 @@
+// Detector checker
+
+module lv_detect_checker #(
+    parameter int unsigned N_CH = 8,
+    parameter int unsigned N_CODES = 8,
+    localparam int unsigned N_DET = N_CH * N_CODES,
+    localparam int unsigned DET_W = $clog2(N_DET)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic corr_valid,
+    input logic corr_ready,
+    input lv_pkg::corr_beat_t corr_data,
+    input logic msgs_valid,
+    input logic msgs_ready,
+    input lv_pkg::det_msg_t msgs_data,
+
+    input logic [3:0] stage_valid,
+    input logic [3:0][DET_W-1:0] stage_det,
+    input logic msg_in_valid,
+    input logic msg_in_ready,
+    input logic push_arrival,
+    input logic state_write,
+    input lv_detect_pkg::det_state_t written_state,
+    input logic [lv_pkg::MAX_CODES-1:0][lv_pkg::CODE_LEN_W-1:0] code_len,
+    input logic [lv_pkg::W_DET_W-1:0] w_det
+);
+
+  import lv_pkg::*;
+  import lv_detect_pkg::*;
+
+  // A beat waits at most one slot, plus three more where a detector can recur within the pipeline
+  localparam int unsigned STAGES = 4;
+  localparam int unsigned UPDATE_BUDGET = (N_CODES >= STAGES) ? 2 * PHASES : STAGES * PHASES;
+  localparam int unsigned WAIT_W = $clog2(UPDATE_BUDGET + 1);
+  localparam int unsigned QUEUE_DEPTH = 16;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned GAP_W = $clog2(PHASES + 1);
+
+  logic take;
+  logic send;
+  logic backpressure;
+
+  assign take = corr_valid && corr_ready;
+  assign send = msgs_valid && msgs_ready;
+  assign backpressure = msgs_valid && !msgs_ready;
+
+  // Handshakes
+  a_corr_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      corr_valid && !corr_ready |=> corr_valid && $stable(
+      corr_data
+  ))
+  else $error("corr beat withdrawn or changed before it was taken");
+
+  a_msgs_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msgs_valid && !msgs_ready |=> msgs_valid && $stable(
+      msgs_data
+  ))
+  else $error("message withdrawn or changed before it was taken");
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !corr_ready && !msgs_valid)
+  else $error("detector link active in reset");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({corr_ready, msgs_valid}))
+  else $error("detector handshake unknown");
+
+  // Message queue room
+  a_msg_room :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_in_valid |-> msg_in_ready)
+  else $error("message pushed into a full queue");
+
+  // One update per detector in flight
+  for (genvar a = 0; a < STAGES; a++) begin : g_stage_a
+    for (genvar b = a + 1; b < STAGES; b++) begin : g_stage_b
+      a_one_in_flight :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(stage_valid[a] && stage_valid[b] && stage_det[a] == stage_det[b]))
+      else $error("detector %0d in two stages", stage_det[a]);
+    end
+  end
+
+  // Intake spacing and wait
+  logic [ GAP_W-1:0] since_take;
+  logic [WAIT_W-1:0] waiting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_take <= GAP_W'(PHASES);
+      waiting <= '0;
+    end else begin
+      if (take) since_take <= '0;
+      else if (since_take != GAP_W'(PHASES)) since_take <= since_take + 1'b1;
+      if (take || backpressure || !corr_valid) waiting <= '0;
+      else if (waiting != '1) waiting <= waiting + 1'b1;
+    end
+  end
+
+  a_update_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> since_take >= GAP_W'(PHASES - 1))
+  else $error("two updates within one slot");
+
+  a_update_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting < WAIT_W'(UPDATE_BUDGET))
+  else $error("beat waited past %0d cycles without backpressure", UPDATE_BUDGET);
+
+  // Channel-samples waiting for their marker, oldest first
+  logic [QUEUE_DEPTH-1:0][CH_W-1:0] queue_ch;
+  logic [QUEUE_W-1:0] queue_head;
+  logic [QUEUE_W-1:0] queue_tail;
+  logic [QUEUE_W:0] queue_count;
+  logic mid_sample;
+  logic sample_start;
+  logic marker_sent;
+  logic arrival_sent;
+
+  assign sample_start = take && !mid_sample;
+  assign marker_sent  = send && msgs_data.kind == MSG_MARKER;
+  assign arrival_sent = send && msgs_data.kind == MSG_ARRIVAL;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mid_sample  <= 1'b0;
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
+    end else begin
+      if (take) mid_sample <= !corr_data.last;
+      if (sample_start) begin
+        queue_ch[queue_tail] <= corr_data.ch;
+        queue_tail <= queue_tail + 1'b1;
+      end
+      if (marker_sent) queue_head <= queue_head + 1'b1;
+      queue_count <= queue_count + (QUEUE_W + 1)'(sample_start) - (QUEUE_W + 1)'(marker_sent);
+    end
+  end
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= (QUEUE_W + 1)'(QUEUE_DEPTH))
+  else $error("more channel-samples in flight than the checker tracks");
+
+  a_marker_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marker_sent |-> queue_count != '0 && msgs_data.ch == queue_ch[queue_head])
+  else $error("marker for channel %0d out of order", msgs_data.ch);
+
+  a_arrival_before_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arrival_sent |-> queue_count != '0 && msgs_data.ch == queue_ch[queue_head])
+  else $error("arrival on channel %0d after its marker", msgs_data.ch);
+
+  // Marker time never moves backwards
+  logic marker_seen;
+  tag_t marker_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      marker_seen <= 1'b0;
+      marker_last <= '0;
+    end else if (marker_sent) begin
+      marker_seen <= 1'b1;
+      marker_last <= msgs_data.time_tag;
+    end
+  end
+
+  a_marker_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_sent && marker_seen |-> tag_diff(
+      msgs_data.time_tag, marker_last
+  ) >= 0)
+  else $error("marker time moved back");
+
+  // One arrival per window, and the window within 4L + W_DET samples
+  logic [N_DET-1:0] arrived;
+  logic window_opens;
+  logic [DET_W-1:0] write_det;
+  logic [CODE_W-1:0] write_code;
+  logic [HOLDOFF_W-1:0] window_limit;
+
+  assign write_det = stage_det[3];
+  assign write_code = CODE_W'(int'(write_det) / N_CH);
+  assign window_opens = state_write && written_state.mode == MODE_WINDOW
+      && written_state.count == HOLDOFF_W'(1);
+  assign window_limit = (HOLDOFF_W'(code_len[write_code]) << 2) + HOLDOFF_W'(w_det);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrived <= '0;
+    end else begin
+      if (push_arrival) arrived[write_det] <= 1'b1;
+      if (window_opens) arrived[write_det] <= 1'b0;
+    end
+  end
+
+  a_one_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) push_arrival |-> !arrived[write_det])
+  else $error("second arrival from detector %0d in one window", write_det);
+
+  a_window_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_write && written_state.mode == MODE_WINDOW |-> written_state.count <= window_limit)
+  else $error("window of detector %0d past %0d samples", write_det, window_limit);
+
+  // Cover the cases the testbench aims at
+  c_arrival_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) arrival_sent && msgs_data.cut);
+
+  c_arrival_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) arrival_sent && msgs_data.overflow);
+
+  c_marker_disc :
+  cover property (@(posedge clk) disable iff (!rst_n) marker_sent && msgs_data.disc);
+
+  c_backpressure_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) corr_valid && !corr_ready && backpressure);
+
+  c_recur_stall :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      corr_valid && (stage_valid[0] && stage_det[0] == DET_W'(int'(corr_data.code) * N_CH
+      + int'(corr_data.ch))));
+
+endmodule

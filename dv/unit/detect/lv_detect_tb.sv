@@ -1,0 +1,413 @@
+// Detector unit testbench
+
+module lv_detect_tb;
+
+  import lv_pkg::*;
+
+  parameter int unsigned N_CH = 8;
+  parameter int unsigned N_CODES = 8;
+
+  localparam int unsigned RESET_CYCLES = 8;
+  localparam int unsigned STALL_LIMIT = 20000;
+  localparam int unsigned REPORT_LIMIT = 5;
+
+  typedef struct {
+    byte kind;
+    int unsigned code;
+    int unsigned ch;
+    tag_t time_tag;
+    int unsigned epoch;
+    int unsigned cut;
+    int unsigned overflow;
+    int unsigned disc;
+    tag_t gap_lo;
+    tag_t gap_hi;
+  } expect_t;
+
+  logic clk;
+  logic rst_n;
+
+  lv_cfg_if #(
+      .N_CH(N_CH),
+      .N_CODES(N_CODES)
+  ) cfg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  lv_stream_if #(
+      .payload_t(corr_beat_t)
+  ) corr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  lv_stream_if #(
+      .payload_t(det_msg_t)
+  ) msgs (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  lv_detect #(
+      .N_CH(N_CH),
+      .N_CODES(N_CODES)
+  ) dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .corr (corr),
+      .msgs (msgs)
+  );
+
+  // Attach the checker
+  bind lv_detect lv_detect_checker #(
+      .N_CH(N_CH),
+      .N_CODES(N_CODES)
+  ) u_detect_checker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .corr_valid(corr.valid),
+      .corr_ready(corr.ready),
+      .corr_data(corr.data),
+      .msgs_valid(msgs.valid),
+      .msgs_ready(msgs.ready),
+      .msgs_data(msgs.data),
+      .stage_valid({s3_valid, s2_valid, s1_valid, s0_valid}),
+      .stage_det({s3_det, s2_det, s1_det, s0_det}),
+      .msg_in_valid(msg_in_valid),
+      .msg_in_ready(msg_in_ready),
+      .push_arrival(push_arrival),
+      .state_write(state_write),
+      .written_state(s3_next),
+      .code_len(code_len),
+      .w_det(cfg.w_det)
+  );
+
+  // Test state
+  corr_beat_t beats[$];
+  expect_t expected[$];
+  int unsigned backpressure;
+  int unsigned offer;
+  int unsigned samples_sent;
+  int unsigned beats_taken;
+  int unsigned markers_seen;
+  int unsigned arrivals_seen;
+  int unsigned errors;
+  int unsigned passed;
+  int unsigned failed;
+  longint unsigned cycle;
+  longint unsigned case_start;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Drive beats, holding each offer until it is taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      corr.valid <= 1'b0;
+    end else begin
+      if (corr.valid && corr.ready) beats_taken <= beats_taken + 1;
+      if (corr.valid && corr.ready && corr.data.last) samples_sent <= samples_sent + 1;
+      if (!corr.valid || corr.ready) begin
+        if (beats.size() != 0 && $urandom_range(99) < offer) begin
+          corr.valid <= 1'b1;
+          corr.data  <= beats.pop_front();
+        end else begin
+          corr.valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Take messages under random backpressure and compare them in order
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      msgs.ready <= 1'b0;
+    end else begin
+      msgs.ready <= $urandom_range(99) >= backpressure;
+      if (msgs.valid && msgs.ready) check(msgs.data);
+    end
+  end
+
+  function automatic void check(input det_msg_t msg);
+    expect_t want;
+    logic match;
+    if (msg.kind == MSG_MARKER) markers_seen++;
+    else arrivals_seen++;
+    if (expected.size() == 0 || expected[0].kind == "X" || expected[0].kind == "E") begin
+      report(msg, "unexpected message");
+      return;
+    end
+    want = expected.pop_front();
+    if (want.kind == "A") begin
+      match = msg.kind == MSG_ARRIVAL && msg.code == CODE_W'(want.code) && msg.ch == CH_W'(want.ch)
+          && msg.time_tag == want.time_tag && msg.epoch == EPOCH_W'(want.epoch)
+          && msg.cut == want.cut[0] && msg.overflow == want.overflow[0] && !msg.disc
+          && msg.gap_lo == '0 && msg.gap_hi == '0;
+    end else begin
+      match = msg.kind == MSG_MARKER && msg.code == '0 && msg.ch == CH_W'(want.ch)
+          && msg.time_tag == want.time_tag && msg.epoch == EPOCH_W'(want.epoch)
+          && !msg.cut && !msg.overflow && msg.disc == want.disc[0]
+          && msg.gap_lo == want.gap_lo && msg.gap_hi == want.gap_hi;
+    end
+    if (!match) begin
+      report(msg, "mismatch");
+      if (errors <= REPORT_LIMIT) begin
+        $display("    expected %s code %0d ch %0d time %h epoch %0d cut %0d overflow %0d disc %0d",
+                 want.kind == "A" ? "arrival" : "marker", want.code, want.ch, want.time_tag,
+                 want.epoch, want.cut, want.overflow, want.disc);
+      end
+    end
+  endfunction
+
+  function automatic void report(input det_msg_t msg, input string what);
+    errors++;
+    if (errors <= REPORT_LIMIT) begin
+      $display(
+          "  %s at cycle %0d: got %s code %0d ch %0d time %h epoch %0d cut %0d overflow %0d disc %0d",
+          what, cycle, msg.kind == MSG_MARKER ? "marker" : "arrival", msg.code, msg.ch,
+          msg.time_tag, msg.epoch, msg.cut, msg.overflow, msg.disc);
+    end
+  endfunction
+
+  // Wait until every queued beat has its marker back, while markers keep coming
+  task automatic drain();
+    int unsigned waited;
+    int unsigned last_seen;
+    waited = 0;
+    last_seen = markers_seen;
+    while ((beats.size() != 0 || corr.valid || markers_seen != samples_sent) && waited < STALL_LIMIT)
+    begin
+      @(posedge clk);
+      waited = (markers_seen == last_seen) ? waited + 1 : 0;
+      last_seen = markers_seen;
+    end
+    if (waited >= STALL_LIMIT) begin
+      $display("  time-out with %0d beats queued, %0d of %0d markers back", beats.size(),
+               markers_seen, samples_sent);
+      errors++;
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic apply_reset();
+    rst_n <= 1'b0;
+    beats.delete();
+    repeat (RESET_CYCLES) @(posedge clk);
+    samples_sent = 0;
+    beats_taken  = 0;
+    markers_seen = 0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    case_start = cycle;
+  endtask
+
+  task automatic configure(input string key, input longint unsigned value);
+    case (key)
+      "run": cfg.run = value[0];
+      "code_en": cfg.code_en = N_CODES'(value);
+      "w_det": cfg.w_det = W_DET_W'(value);
+      "holdoff": cfg.holdoff = HOLDOFF_W'(value);
+      "alpha": cfg.cfar_alpha = ALPHA_W'(value);
+      "floor_mant": cfg.cfar_floor_mant = FLOOR_MANT_W'(value);
+      "floor_exp": cfg.cfar_floor_exp = CELL_EXP_W'(value);
+      "gate": cfg.gate_shift = GATE_SHIFT_W'(value);
+      default: begin
+        for (int code = 0; code < N_CODES; code++) begin
+          if (key == $sformatf("code_len%0d", code)) cfg.code_len[code] = CODE_LEN_W'(value);
+        end
+      end
+    endcase
+  endtask
+
+  // Read the expected messages of one case
+  task automatic load_expected(input int fd, input string name);
+    string   line;
+    string   word;
+    expect_t item;
+    expected.delete();
+    forever begin
+      if ($fgets(line, fd) == 0) begin
+        $display("  expected messages of %s end early", name);
+        errors++;
+        return;
+      end
+      item = '{kind: line[0], default: 0};
+      if (line[0] == "T") begin
+        void'($sscanf(line, "T %s", word));
+        if (word != name) begin
+          $display("  expected messages are for %s, not %s", word, name);
+          errors++;
+        end
+        continue;
+      end
+      if (line[0] == "A") begin
+        void'($sscanf(
+            line,
+            "A %d %d %h %d %d %d",
+            item.code,
+            item.ch,
+            item.time_tag,
+            item.epoch,
+            item.cut,
+            item.overflow
+        ));
+      end else if (line[0] == "M") begin
+        void'($sscanf(
+            line,
+            "M %d %h %d %d %h %h",
+            item.ch,
+            item.time_tag,
+            item.epoch,
+            item.disc,
+            item.gap_lo,
+            item.gap_hi
+        ));
+      end
+      expected.push_back(item);
+      if (line[0] == "E") return;
+    end
+  endtask
+
+  initial begin
+    string stim_path;
+    string expect_path;
+    string line;
+    string name;
+    string key;
+    int stim_fd;
+    int expect_fd;
+    int in_case;
+    longint unsigned value;
+    int unsigned delay;
+    corr_beat_t beat;
+    logic [ACC_W-1:0] beat_i;
+    logic [ACC_W-1:0] beat_q;
+    int unsigned beat_code;
+    int unsigned beat_ch;
+    int unsigned beat_last;
+    logic [ENERGY_W-1:0] beat_energy;
+    index_t beat_index;
+    tag_t beat_tag;
+    run_len_t beat_run_len;
+    epoch_t beat_epoch;
+    index_t beat_gap_lo;
+
+    rst_n = 1'b0;
+    corr.valid = 1'b0;
+    msgs.ready = 1'b0;
+    cfg.run = 1'b0;
+    cfg.epoch = '0;
+    cfg.code_en = '0;
+    cfg.cycle = '0;
+    cfg.code_len = '0;
+    cfg.w_det = W_DET_DEFAULT;
+    cfg.holdoff = HOLDOFF_DEFAULT;
+    cfg.cfar_alpha = ALPHA_DEFAULT;
+    cfg.cfar_floor_mant = '0;
+    cfg.cfar_floor_exp = '0;
+    cfg.gate_shift = GATE_SHIFT_DEFAULT;
+    passed = 0;
+    failed = 0;
+    in_case = 0;
+
+    if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("expect=%s", expect_path)) begin
+      $display("lv_detect_tb: +stim= and +expect= are required");
+      $display("0 passed, 1 failed");
+      $finish;
+    end
+    stim_fd   = $fopen(stim_path, "r");
+    expect_fd = $fopen(expect_path, "r");
+    if (stim_fd == 0 || expect_fd == 0) begin
+      $display("lv_detect_tb: cannot open %s or %s", stim_path, expect_path);
+      $display("0 passed, 1 failed");
+      $finish;
+    end
+    $display("lv_detect_tb: N_CH %0d N_CODES %0d", N_CH, N_CODES);
+
+    while ($fgets(
+        line, stim_fd
+    ) != 0) begin
+      case (line[0])
+        "T": begin
+          void'($sscanf(line, "T %s %d %d", name, backpressure, offer));
+          errors = 0;
+          arrivals_seen = 0;
+          load_expected(expect_fd, name);
+          apply_reset();
+          in_case = 1;
+        end
+        "C": begin
+          void'($sscanf(line, "C %s %d", key, value));
+          drain();
+          configure(key, value);
+          @(posedge clk);
+        end
+        "B": begin
+          void'($sscanf(
+              line,
+              "B %d %d %h %h %h %h %h %h %h %h %d",
+              beat_code,
+              beat_ch,
+              beat_i,
+              beat_q,
+              beat_energy,
+              beat_index,
+              beat_tag,
+              beat_run_len,
+              beat_epoch,
+              beat_gap_lo,
+              beat_last
+          ));
+          beat.code = CODE_W'(beat_code);
+          beat.ch = CH_W'(beat_ch);
+          beat.i = signed'(beat_i);
+          beat.q = signed'(beat_q);
+          beat.energy = beat_energy;
+          beat.index = beat_index;
+          beat.tag = beat_tag;
+          beat.run_len = beat_run_len;
+          beat.epoch = beat_epoch;
+          beat.gap_lo = beat_gap_lo;
+          beat.last = beat_last[0];
+          beats.push_back(beat);
+        end
+        "X": begin
+          void'($sscanf(line, "X %d", delay));
+          repeat (delay) @(posedge clk);
+          $display("  reset after %0d cycles with %0d beats queued", delay, beats.size());
+          while (expected.size() != 0 && expected[0].kind != "X") void'(expected.pop_front());
+          if (expected.size() != 0) void'(expected.pop_front());
+          apply_reset();
+        end
+        "E": begin
+          drain();
+          if (expected.size() != 1 || expected[0].kind != "E") begin
+            $display("  %0d expected messages missing", expected.size() - 1);
+            errors++;
+          end
+          if (errors == 0) begin
+            passed++;
+            $display("PASS %s: %0d markers, %0d arrivals, measured %0.1f cycles per update", name,
+                     markers_seen, arrivals_seen, real'(cycle - case_start) / real'(beats_taken));
+          end else begin
+            failed++;
+            $display("FAIL %s: %0d errors", name, errors);
+          end
+          in_case = 0;
+        end
+        default: ;
+      endcase
+    end
+    if (in_case != 0) begin
+      $display("FAIL %s: stimulus ends inside the case", name);
+      failed++;
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
