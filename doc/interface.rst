@@ -83,9 +83,11 @@ greater     gap. The frame is accepted, counted as a gap and starts a new contig
 0 or less   stale. The frame is consumed and dropped, counted and flagged in IRQ_STATUS.STALE.
 ==========  ==============================================================
 
-While RUN is low, frames are consumed and dropped and counted as stopped.
-The first frame accepted after RUN rises always starts a new contiguous run,
-because samples from before the pause remain in the filters. The first frame
+While RUN is low, frames are consumed and dropped and counted as stopped. A
+frame is judged by the value of RUN in the cycle in which it is accepted. The
+first frame accepted after any cycle with RUN low starts a new contiguous run,
+even when its index follows the last accepted one, because samples from
+before the pause remain in the filters. The first frame
 after reset is compared with nothing and also starts a run.
 
 A ping that overlaps a gap is reported with the GAP status bit and VALID

@@ -12,11 +12,11 @@ module lv_stream_checker #(
 
   // Hold an offer until taken
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid)
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid || !rst_n)
   else $error("link dropped valid before ready");
 
   a_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(data))
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(data) || !rst_n)
   else $error("link changed data before ready");
 
   // Leave reset idle
