@@ -1,0 +1,349 @@
+Levee-TDOA solver specification
+===============================
+
+``lv_solve`` turns each association job into one fix record. It is a
+microcode sequencer that drives the floating-point engine ``lv_fpe`` through
+one fixed program: Chan's two-step weighted least squares, then exactly four
+Gauss-Newton (Taylor) iterations. The program has no data-dependent control
+flow. Every decision is a select operation, and the only branch is the counted
+loop that repeats the first three Taylor iterations. Every solved job
+therefore takes the same number of cycles.
+
+The program, its static schedule, its register allocation and the microcode
+ROM all come from ``scripts/lv_asm.py``. The assembler also writes the
+scheduled operation list that a reference model steps through softfloatpy, so
+the model and the block run the same binary32 operations in the same order.
+The arithmetic of each operation is given in the Floating-point engine section
+of the Levee-TDOA datapath specification.
+
+Ports
+-----
+
+=========  =============================  =====================================================
+port       type                           use
+=========  =============================  =====================================================
+``clk``    input                          clock
+``rst_n``  input                          synchronous reset, active low
+``geom``   ``lv_geom_if.solver``          coordinates of both banks in, ``solve_busy`` out
+``jobs``   ``lv_stream_if.sink``          ``job_t`` from association
+``fixes``  ``lv_stream_if.source``        ``fix_t`` to the fix queue
+``fpe``    ``lv_fpe_if.solver``           issue and read-out port of the engine
+=========  =============================  =====================================================
+
+The module has one parameter, ``N_CH``, from 2 to 8.
+
+Operation
+---------
+
+The solver takes one job at a time. ``jobs.ready`` is high only while it is
+idle. When a job is accepted in cycle t, its record is offered on ``fixes`` in
+cycle t + T_SOLVE, or in cycle t + T_ABORT when the job carries ABORTED. The
+record is then held until the fix queue takes it, and the solver is idle again
+in the following cycle.
+
+==========  ======  ===========================================================
+constant    cycles  span
+==========  ======  ===========================================================
+T_SOLVE     2347    job accepted to record offered, every job without ABORTED
+T_ABORT     16      job accepted to record offered, ABORTED jobs
+==========  ======  ===========================================================
+
+T_SOLVE is made of 3 cycles of fetch, decode and ext select, 2338 program
+cycles, and 6 cycles that read the four results, sample the predicates and
+build the record. An ABORTED job is never sent to the engine. Its record is
+built from the job alone. T_ABORT leaves the fix queue time to finish writing
+the eight beats of the previous record, so an aborted record that follows
+another one closely is not marked LATE.
+
+``geom.solve_busy[b]`` is high while the job in progress or the job offered on
+``jobs`` uses bank b. The bank is therefore held from the time the job leaves
+the job queue until its record has been taken.
+
+When the fix queue refuses a record in the cycle that it is first offered,
+the record carries LATE, and it keeps LATE until it is taken. The LATE bit in
+that first cycle follows ``fixes.ready`` combinationally, so the offered data
+never changes while it waits.
+
+Slots and the solver frame
+--------------------------
+
+The solver works relative to the reference hydrophone, which it places at the
+origin. The channels of a job are loaded into eight slots. Slot j holds
+channel ``(ref_ch + j) mod N_CH`` for j below N_CH, so slot 0 is always the
+reference. A slot is absent when j is N_CH or more or when the job's mask has
+no arrival on its channel. An absent slot loads as a copy of the reference
+(coordinates 0 and d = 0), so every sum over slots 1 to 7 gives it a zero row
+without a mask. The arrival count m used in the weights is ``job.count``.
+
+Ext sources
+-----------
+
+CVT and LDX take a 32-bit value from the ext mux in ``lv_solve``. The mux forms
+relative coordinates in integer arithmetic, so a coordinate difference is
+exact in binary32 for fields up to 2 km across.
+
+=========  =====  ==========================================================================
+kind       scale  integer value on ``ext_data``
+=========  =====  ==========================================================================
+NONE       0      0
+CONST      n/a    bits of constant ``index`` (LDX only)
+COUNT      0      ``job.count``
+REL_X      12     ``geom.x[bank][ch] - geom.x[bank][ref_ch]`` for the channel of slot ``index``
+REL_Y      12     the same for y
+REL_Z      12     the same for z
+REF_X      12     ``geom.x[bank][ref_ch]``
+REF_Y      12     ``geom.y[bank][ref_ch]``
+REF_Z      12     ``geom.z[bank][ref_ch]``
+D          20     ``job.range_diff[ch]``
+D_HI       20     ``job.range_diff[ch]`` with bits 7:0 cleared
+D_LO       20     bits 7:0 of ``job.range_diff[ch]``, zero extended
+=========  =====  ==========================================================================
+
+The slot kinds (REL, D, D_HI, D_LO) give 0 for an absent slot. D_HI and D_LO
+are both exact in binary32 and add up to d exactly.
+
+=====  ============  ==========  ============================================
+index  name          value       use
+=====  ============  ==========  ============================================
+0      ONE           1.0         reciprocals
+1      HALF          0.5         halving, 0.5 / x reciprocals
+2      EPS           2**-18      singular pivot test
+3      THETA_MIN     2**-6 m     smallest step-1 coordinate used as a weight
+4      MAGIC         6144.0      rounding to the 2**-11 m grid
+5      INF           +inf        cost before the first Taylor iteration
+6      MARGIN_REL    2.0         DIVERGED test
+7      MARGIN_ABS    2**-10 m2   DIVERGED test
+=====  ============  ==========  ============================================
+
+Algorithm
+---------
+
+The steps below are what the program computes. Slot j has coordinates
+``s_j``, range difference ``d_j`` and, where used, ``d_j = dhi_j + dlo_j``.
+Sums run over slots 1 to 7. The weight is ``W = I - 11^T/m``, applied as
+``X^T W Y = sum(x y) - sum(x) sum(y) / m`` with ``1/m`` from one divide.
+
+Chan step 1
+~~~~~~~~~~~
+
+Each row is ``g_j = (x_j, y_j, z_j, d_j)`` with
+``h_j = (|s_j|^2 - d_j^2) / 2``, so that ``g_j . theta = h_j`` for
+``theta = (x, y, z, r0)``. The normal equations ``A theta = b`` with
+``A = G^T W G`` and ``b = G^T W h`` are factored by LDL^T without pivoting, in
+the order x, y, z, r0. SINGULAR is set when a pivot is at most EPS times the
+diagonal of A that it came from.
+
+Binary32 normal equations lose most of the height information of a field with
+little height spread, which can put the fix on the mirror side of the
+hydrophone plane. One step of iterative refinement restores it. theta is
+rounded to the 2**-11 m grid, ``t = (theta + MAGIC) - MAGIC``, and twice the
+row residual is formed exactly as
+
+``2 rho_j = sum_k s_jk (s_jk - 2 t_k) - dhi_j (dhi_j + 2 t_r) - dlo_j (2 dhi_j + 2 t_r)``
+
+with every factor exact, products split by FMA and the large terms added by
+TwoSum. The correction solves ``A delta = G^T W (2 rho)`` with the same
+factors, and ``theta = t + delta / 2``.
+
+Chan step 2
+~~~~~~~~~~~
+
+Each step-1 coordinate whose magnitude is below THETA_MIN is replaced by
+THETA_MIN with its sign before it is used as a weight, so a zero coordinate
+cannot give a NaN. With these values ``c_k``, the weights are
+``w_kl = A_kl / (4 c_k c_l)`` (that is ``D N D / 4`` with ``D = diag(1/c)``),
+the 3x3 matrix is ``P_kl = w_kl + w_k3 + w_l3 + w_33`` and
+``g_k = w_k3 + w_33``. The step is computed around ``theta_k^2``:
+
+- ``eps = theta_3^2 - theta_0^2 - theta_1^2 - theta_2^2``,
+- ``Delta = P^-1 g eps``, by the adjugate and one divide,
+- ``q_k = theta_k^2 + Delta_k``.
+
+This equals Chan's step-2 solution ``(G'^T W' G')^-1 G'^T W' h'`` and keeps its
+rounding error proportional to the constraint mismatch. A negative ``q_k`` is
+clamped to 0 and sets NEG_RADICAND. The Chan fix is
+``sign(theta_k) sqrt(q_k)``.
+
+Taylor iterations
+~~~~~~~~~~~~~~~~~
+
+Iterations 1 to 3 run the loop body. At the fix p they form
+``r_j = |p - s_j|``, ``r_0 = |p|``, the residuals ``e_j = d_j - (r_j - r_0)``,
+the Jacobian rows ``(p - s_j)/r_j - p/r_0``, ``H = J^T W J`` and
+``g = J^T W e``, solve ``H dp = g`` by the adjugate and set ``p = p + dp``.
+The cost is ``J = e^T W e``.
+
+Iteration 4 forms its residuals in compensated binary32 arithmetic. p is
+first rounded to the 2**-11 m grid, which makes every ``p - s_j`` exact. Each
+range is then held as ``r + c``, where ``r`` is the binary32 square root and
+``c = (q - r^2) / (2r)``, with ``q - r^2`` computed from exact squares (FMA)
+and two Fast2Sum steps. The residual uses ``dhi_j`` and ``dlo_j`` and a
+Fast2Sum of ``r_j - r_0``, which is exact because the reference is the
+nearest hydrophone. The residual error is below a micrometre in a 1 km field.
+The Jacobian and the solve are the same as in the loop, and the result is the
+Taylor fix.
+
+The cost after iteration 4 is taken from a second-order expansion of every
+range about the grid point, ``r(p + dp) = r + u.dp + (|dp|^2 - (u.dp)^2)/(2r)``,
+applied to the compensated residuals.
+
+DIVERGED is set when any iteration grows the cost, that is when the cost after
+an iteration exceeds ``MARGIN_REL`` times the cost before it plus
+``MARGIN_ABS``. The first comparison is against +inf and never fires.
+
+Record values
+~~~~~~~~~~~~~
+
+The reported fix is the Taylor fix, or the Chan fix when DIVERGED is set,
+plus the reference hydrophone's coordinates (REF_X, REF_Y, REF_Z). The range
+is ``|p|`` of the reported fix, from one square root. NONFINITE is set when
+any of x, y, z or range is not finite.
+
+Status rules
+------------
+
+==============  ============================================================
+status bit      set by the solver when
+==============  ============================================================
+VALID           none of SINGULAR, FEW, GAP, ABORTED and NONFINITE is set
+SINGULAR        a step-1 pivot fails the EPS test
+NEG_RADICAND    a step-2 radicand is negative
+FEW             copied from the job
+DIVERGED        an iteration grows the cost beyond the margins
+GAP             copied from the job
+ABORTED         copied from the job
+DUPLICATE       copied from the job
+LATE            the fix queue refuses the record when it is first offered
+CAND_OVERFLOW   copied from the job's overflow flag
+NONFINITE       a reported coordinate or the range is not finite
+==============  ============================================================
+
+An ABORTED record has SINGULAR, NEG_RADICAND, DIVERGED and NONFINITE clear.
+When VALID is clear, x, y, z and range hold 0x7FC00000. The record copies
+code, bank, reference channel, mask, count, t_ref and dt from the job, and its
+release cycle is ``close_cycle + T_FIX``.
+
+Microcode
+---------
+
+The ROM holds one 44-bit word per program cycle that issues an operation. A
+word's ``nop_run`` field counts the idle cycles that follow it, so idle cycles
+take no ROM. Long operations are rare and sit in a separate table of 23-bit
+entries that a word selects by ``long_index``.
+
+=======  ==============  ===================================================================
+bits     field           meaning
+=======  ==============  ===================================================================
+43:40    ``nop_run``     idle cycles after this word, 0 to 15
+39:34    ``long_index``  entry of the long table issued with this word, 0 for none
+33:30    ``op``          main operation, ``fpe_op_e``
+29       ``neg_a``       negate A
+28       ``neg_c``       negate C (FMA) or B (ADD)
+27:21    ``dst``         destination register
+20:14    ``src_a``       register A, or the ext kind for CVT and LDX
+13:7     ``src_b``       register B, or the ext index (slot or constant) for CVT and LDX
+6:0      ``src_c``       register C for FMA, or ``{cmp[1:0], sticky, pred[2:0]}`` for CMP and SEL
+=======  ==============  ===================================================================
+
+A long-table entry is an ``fpe_long_t``. The decode stage rebuilds
+``fpe_main_t`` from the word. It clears the source fields that an operation
+does not read and sets ``scale`` from the ext kind (12 for coordinates, 20 for
+range differences, 0 otherwise).
+
+=========  =============  ===============================================
+block      cycles         content
+=========  =============  ===============================================
+chan       865            load, Chan step 1 with refinement, Chan step 2
+taylor     273, 3 times   Taylor iterations 1 to 3 (the counted loop)
+final      654            iteration 4, final cost, record values
+=========  =============  ===============================================
+
+Every block ends when all of its results are written, so the loop and the
+block boundaries need no interlock. The fetch jumps from the last word of the
+loop body back to its first word twice. The ROM has 1553 words (68,332 bits)
+and the long table 46 entries (1,058 bits).
+
+The schedule is static: a main operation issued in cycle t is read from cycle
+t + 6, a divide or square root from cycle t + 16, and each long unit takes one
+operation in 16 cycles. A register is reused only after the last read of its
+previous value, counted from the issue of the new writer. Predicates 0 to 3
+hold SINGULAR, NEG_RADICAND, DIVERGED and NONFINITE. Each of them is cleared
+by the first, non-sticky compare of a solve. Predicates 4 to 7 are
+temporaries. The results sit in registers 123 (x), 122 (y), 121 (z) and
+120 (range) at the end of the program.
+
+Operation list
+--------------
+
+``scripts/lv_asm.py --ops FILE.json`` writes the scheduled program as a JSON
+object. ``lv_asm.ops()`` returns the same object to Python code. The loop is
+unrolled in the list. Cycle numbers count program cycles from 0 to 2337, and a
+cycle without an entry issues nothing. The keys are these:
+
+- ``t_solve``, ``t_abort``, ``issue_offset`` (3, the cycles from job accept to
+  program cycle 0), ``program_cycles``, ``main_latency`` and ``long_latency``,
+- ``constants``, a list of ``{index, name, bits}``,
+- ``ext_kinds``, the scale and integer form of every ext kind,
+- ``result_regs`` and ``preds``, the registers and predicates read for the
+  record,
+- ``cycles``, one entry per program cycle that issues, in order, with
+  ``cycle``, and ``main`` or ``long`` or both.
+
+A ``main`` entry has the ``fpe_main_t`` fields as the engine sees them (``op``
+and ``cmp`` by name, ``neg_a``, ``neg_c``, ``dst``, ``src_a``, ``src_b``,
+``src_c``, ``sticky``, ``pred``, ``scale``), ``ext`` (``{kind, index}`` for
+CVT and LDX, otherwise null) and ``value``, a name for readers. A ``long``
+entry has ``op``, ``dst``, ``src_a``, ``src_b`` and ``value``.
+
+To step the list, you keep 128 registers and 8 predicates. In each cycle you
+first apply the writes that fall due in that cycle, then read the operands of
+that cycle's operations and queue their results 6 (main) or 16 (long) cycles
+later. A sticky CMP ORs its result with the predicate's value at issue. After
+cycle ``program_cycles`` you read the result registers and predicates.
+``lv_asm.run_ops`` does exactly this with softfloatpy.
+
+Accuracy
+--------
+
+``scripts/lv_asm.py --check`` steps the operation list through softfloatpy
+for random targets and compares every fix with a float64 NumPy solve of the
+same algorithm on the same quantized inputs (Q20.12 coordinates, Q11.20 range
+differences from Q20.12 TDOAs at 1500 m/s). Fields are 1 km across at random
+depths. Targets lie inside the field and within 5 m of the height range of the
+hydrophones. A check fails when the fix is more than 5 mm from the float64
+fix or carries SINGULAR, DIVERGED or NONFINITE.
+
+==============  ========  =====  =====  ====================  ======
+height spread   channels  fixes  seed   worst passing (mm)    failed
+==============  ========  =====  =====  ====================  ======
+2 to 200 m      5 to 8    100    1      0.435                 0
+2 to 200 m      5 to 8    400    9      0.389                 0
+2 to 200 m      5 to 8    400    3      0.631                 1
+2 m             8         1000   21     1.703                 0
+2 m             5 to 7    1000   22     2.771                 7
+20 m            5 to 8    1000   23     0.079                 6
+==============  ========  =====  =====  ====================  ======
+
+The first three rows are ``--check`` runs (``--cases 25`` and ``--cases 100``)
+over spreads of 2, 10, 50 and 200 m. The last three used the same generator
+and criterion with a fixed spread.
+
+Every failure in these runs has exactly five arrivals. Step 1 then has as many
+equations as unknowns, and it is singular for some target positions whatever
+the height spread. Near such a position the binary32 solve cannot find the
+right basin, and the record either carries SINGULAR or is off by metres. The
+failure in the seed-3 run is a five-arrival fix in a 200 m field that was
+accurate (0.007 mm) but was reported SINGULAR. A coplanar field, flat or
+tilted, is reported SINGULAR in every case tried.
+
+Regenerating the ROM
+--------------------
+
+``rtl/lv_solve_rom.svh`` is generated and committed. After you change the
+program, you regenerate it with
+
+``python3 scripts/lv_asm.py --rom rtl/lv_solve_rom.svh``
+
+The assembler prints T_SOLVE and the ROM size, and it stops with an error when
+T_SOLVE exceeds 2400 cycles or the registers run out. ``lv_solve`` checks at
+elaboration that the ROM layout and T_SOLVE agree with its own pipeline.
