@@ -8,6 +8,7 @@ module lv_tb;
   localparam int unsigned N_CODES = 8;
   localparam int unsigned MAX_TAPS = 2044;
   localparam int unsigned RESET_CYCLES = 16;
+  localparam int unsigned PIPELINE_CYCLES = 8000;
 
   logic clk;
   logic rst_n;
@@ -33,12 +34,14 @@ module lv_tb;
 
   longint unsigned cycle;
   int unsigned frames_accepted;
+  int unsigned frame_limit;
   int unsigned late_frames;
   int unsigned apb_errors;
   int unsigned records;
   int unsigned mismatches;
   logic frames_done;
   logic apb_done;
+  logic drained;
 
   // Case settings
   string case_dir;
@@ -85,6 +88,7 @@ module lv_tb;
       .tdata(s_axis_tdata),
       .tvalid(s_axis_tvalid),
       .tready(s_axis_tready),
+      .frame_limit(frame_limit),
       .accepted(frames_accepted),
       .late_frames(late_frames),
       .done(frames_done)
@@ -104,7 +108,10 @@ module lv_tb;
       .pready(pready),
       .pslverr(pslverr),
       .frames_accepted(frames_accepted),
+      .frames_total(frame_count),
+      .drained(drained),
       .errors(apb_errors),
+      .frame_limit(frame_limit),
       .done(apb_done)
   );
 
@@ -118,6 +125,12 @@ module lv_tb;
       .cycle(cycle),
       .records(records),
       .mismatches(mismatches)
+  );
+
+  lv_tb_monitor u_monitor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cycle(cycle)
   );
 
   // Generate clock
@@ -164,6 +177,7 @@ module lv_tb;
     u_digitizer.load({case_dir, "/frames.hex"}, real_pacing);
     u_apb.load({case_dir, "/apb.txt"});
     u_sink.load({case_dir, "/expected.hex"}, {case_dir, "/records.hex"}, ready_percent, seed);
+    u_monitor.open_log({case_dir, "/events.txt"});
     cycle_limit = longint'(frame_count) * (real_pacing ? 2400 : 800) + longint'(drain_cycles) + 200000;
     $display("tb: case %s, %0d frames, %0d records, watchdog at %0d cycles", case_dir, frame_count,
              record_count, cycle_limit);
@@ -172,11 +186,13 @@ module lv_tb;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
 
-    // Wait for the stimulus, then drain
-    while (!(frames_done && apb_done)) begin
+    // Send the stimulus, drain, then run the closing accesses
+    drained = 1'b0;
+    while (!frames_done) begin
       @(posedge clk);
       if (cycle % 1000000 == 0 && cycle != 0) begin
         $display("tb: cycle %0d, %0d frames, %0d records", cycle, frames_accepted, records);
+        $fflush();
       end
       if (cycle > cycle_limit) $fatal(1, "tb: watchdog, %0d frames accepted", frames_accepted);
     end
@@ -185,7 +201,14 @@ module lv_tb;
       @(posedge clk);
       if (cycle > cycle_limit) $fatal(1, "tb: watchdog while draining");
     end
-    repeat (200) @(posedge clk);
+    // Let the frames still in the pipeline reach the counters
+    repeat (PIPELINE_CYCLES) @(posedge clk);
+    drained = 1'b1;
+    while (!apb_done) begin
+      @(posedge clk);
+      if (cycle > cycle_limit) $fatal(1, "tb: watchdog in the closing accesses");
+    end
+    repeat (20) @(posedge clk);
 
     fd_sim = $fopen({case_dir, "/sim.txt"}, "w");
     $fdisplay(fd_sim, "cycles %0d", cycle);
@@ -195,6 +218,7 @@ module lv_tb;
     $fdisplay(fd_sim, "apb_errors %0d", apb_errors);
     $fdisplay(fd_sim, "mismatches %0d", mismatches);
     u_sink.finish(fd_sim);
+    u_monitor.close_log();
     $fclose(fd_sim);
 
     $display("tb: %0d cycles, %0d frames, %0d of %0d records, %0d mismatches, %0d apb errors",

@@ -16,7 +16,10 @@ module lv_tb_apb (
     input logic pslverr,
 
     input int unsigned frames_accepted,
+    input int unsigned frames_total,
+    input logic drained,
     output int unsigned errors,
+    output int unsigned frame_limit,
     output logic done
 );
 
@@ -81,71 +84,92 @@ module lv_tb_apb (
     $display("apb: %0d accesses from %s", script.size(), path);
   endtask
 
-  // Run one transfer
-  task automatic transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
-                          output logic [31:0] read_data, output logic error);
-    paddr <= addr;
-    pwrite <= write;
-    pwdata <= data;
-    pstrb <= write ? 4'hF : 4'h0;
-    psel <= 1'b1;
-    penable <= 1'b0;
-    @(posedge clk);
-    penable <= 1'b1;
-    @(posedge clk);
-    while (!pready) @(posedge clk);
-    read_data = prdata;
-    error = pslverr;
-    psel <= 1'b0;
-    penable <= 1'b0;
-    pwrite <= 1'b0;
-  endtask
+  typedef enum int {
+    PHASE_IDLE,
+    PHASE_SETUP,
+    PHASE_ACCESS
+  } phase_e;
+
+  phase_e phase;
+  int unsigned shown;
 
   assign pprot = 3'b000;
   assign done = position == script.size();
 
-  initial begin
-    logic [31:0] read_data;
-    logic error;
-    paddr = '0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    pwdata = '0;
-    pstrb = '0;
-    errors = 0;
-    position = 0;
-    wait (rst_n === 1'b1);
-    @(posedge clk);
-    while (1) begin
-      while (position < script.size()) begin
-        access_t access;
-        access = script[position];
-        while (frames_accepted < access.after_frames) @(posedge clk);
-        case (access.kind)
-          ACCESS_WRITE: begin
-            transfer(1'b1, access.addr, access.data, read_data, error);
-            if (error) begin
-              $display("apb: ERROR write %03h <= %08h answered PSLVERR", access.addr, access.data);
-              errors++;
+  // Hold frames back until every access due before them has run
+  always_comb begin
+    frame_limit = '1;
+    if (position < script.size()) frame_limit = script[position].after_frames;
+  end
+
+  // Step through the script one transfer at a time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= PHASE_IDLE;
+      psel <= 1'b0;
+      penable <= 1'b0;
+      pwrite <= 1'b0;
+      paddr <= '0;
+      pwdata <= '0;
+      pstrb <= '0;
+      position <= 0;
+      errors <= 0;
+      shown <= '1;
+    end else begin
+      unique case (phase)
+        PHASE_IDLE: begin
+          // Accesses due after the last frame wait until the block has drained
+          if (position < script.size() && frames_accepted >= script[position].after_frames
+              && (script[position].after_frames < frames_total || drained)) begin
+            if ((position % 16 == 0 || script[position].kind == ACCESS_POLL) && shown != position) begin
+              shown <= position;
+              $display("apb: access %0d of %0d after %0d frames", position, script.size(),
+                       frames_accepted);
+              $fflush();
             end
+            paddr <= script[position].addr;
+            pwrite <= script[position].kind == ACCESS_WRITE;
+            pwdata <= script[position].data;
+            pstrb <= script[position].kind == ACCESS_WRITE ? 4'hF : 4'h0;
+            psel <= 1'b1;
+            phase <= PHASE_SETUP;
           end
-          ACCESS_READ: begin
-            transfer(1'b0, access.addr, '0, read_data, error);
-            if (error || ((read_data & access.mask) != (access.data & access.mask))) begin
-              $display("apb: ERROR read %03h = %08h (error %0d), expected %08h mask %08h",
-                       access.addr, read_data, error, access.data, access.mask);
-              errors++;
-            end
+        end
+        PHASE_SETUP: begin
+          penable <= 1'b1;
+          phase <= PHASE_ACCESS;
+        end
+        default: begin
+          if (pready) begin
+            psel <= 1'b0;
+            penable <= 1'b0;
+            pwrite <= 1'b0;
+            phase <= PHASE_IDLE;
+            unique case (script[position].kind)
+              ACCESS_WRITE: begin
+                if (pslverr) begin
+                  $display("apb: ERROR write %03h <= %08h answered PSLVERR", paddr, pwdata);
+                  errors <= errors + 1;
+                end
+                position <= position + 1;
+              end
+              ACCESS_READ: begin
+                if (pslverr || ((prdata & script[position].mask)
+                    != (script[position].data & script[position].mask))) begin
+                  $display("apb: ERROR read %03h = %08h (error %0d), expected %08h mask %08h", paddr,
+                           prdata, pslverr, script[position].data, script[position].mask);
+                  errors <= errors + 1;
+                end
+                position <= position + 1;
+              end
+              default: begin
+                if (pslverr) errors <= errors + 1;
+                if (pslverr || !prdata[1]) position <= position + 1;
+              end
+            endcase
           end
-          default: begin
-            do transfer(1'b0, access.addr, '0, read_data, error); while (read_data[1] && !error);
-            if (error) errors++;
-          end
-        endcase
-        position++;
-      end
-      @(posedge clk);
+        end
+      endcase
     end
   end
 

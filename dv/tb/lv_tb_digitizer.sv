@@ -11,6 +11,7 @@ module lv_tb_digitizer #(
     output logic tvalid,
     input logic tready,
 
+    input int unsigned frame_limit,
     output int unsigned accepted,
     output int unsigned late_frames,
     output logic done
@@ -74,7 +75,7 @@ module lv_tb_digitizer #(
   // Offer frames
   always_comb begin
     tvalid = 1'b0;
-    if (rst_n && accepted < frames.size()) begin
+    if (rst_n && accepted < frames.size() && accepted < frame_limit) begin
       tvalid = !real_rate || cycle >= due_cycle(accepted);
     end
   end

@@ -1,0 +1,99 @@
+# Levee-TDOA build and test
+
+TOP := lv_top
+BUILD := build
+RTL_F := rtl/lv_top.f
+MACRO_F := rtl/sim/macros.f
+RTL_FILES = -f $(RTL_F)
+MACRO_MODELS = $(filter-out +%,$(shell cat $(MACRO_F)))
+PROOF_PARAMS := -GN_CH=2 -GN_CODES=2 -GMAX_TAPS=8
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+VERILATOR ?= verilator
+VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) \
+	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	-CFLAGS -O2 -CFLAGS -Wno-unknown-warning-option
+
+CHECKERS := $(wildcard dv/checkers/*.sv)
+TB_FILES := dv/tb/lv_tb_digitizer.sv dv/tb/lv_tb_apb.sv dv/tb/lv_tb_sink.sv dv/tb/lv_tb_monitor.sv \
+	dv/tb/lv_tb.sv
+
+include tools/tools.mk
+
+.PHONY: all lint elab test tb unit-tests top-tests clean
+
+all: lint elab test
+
+# Lint both parameter sets
+lint:
+	@echo "lint: verilator -Wall, full size"
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) -f $(MACRO_F)
+	@echo "lint: verilator -Wall, proof size"
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(PROOF_PARAMS) -f $(RTL_F) -f $(MACRO_F)
+	@echo "lint: slang, full size"
+	slang --top $(TOP) -f $(RTL_F) -f $(MACRO_F) -q
+	@echo "lint: slang, proof size"
+	slang --top $(TOP) -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(RTL_F) -f $(MACRO_F) -q
+	@echo "lint: passed"
+
+# Elaborate for synthesis
+elab:
+	@echo "elab: reading $(TOP) for latches, loops and drivers"
+	$(ELAB_CMD)
+	@echo "elab: passed"
+
+# Top-level testbench
+tb: $(BUILD)/tb/Vlv_tb
+
+$(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null | grep -v '^+') $(CHECKERS) $(TB_FILES)
+	@echo "tb: building the top-level testbench"
+	$(VERILATOR_BUILD) --top-module lv_tb -Mdir $(BUILD)/tb -o Vlv_tb \
+		-f $(RTL_F) -f $(MACRO_F) $(CHECKERS) $(TB_FILES) > $(BUILD)/tb.log 2>&1 \
+		|| (tail -40 $(BUILD)/tb.log; exit 1)
+
+# Every self-checking test
+test:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)
+
+# Unit testbenches
+DETECT_SOURCES := rtl/lv_pkg.sv rtl/if/lv_cfg_if.sv rtl/if/lv_stream_if.sv rtl/lv_fifo.sv \
+	rtl/ram/lv_ram_sp.sv rtl/sim/fakeram7_2048x39.sv rtl/sim/fakeram7_64x256.sv +incdir+rtl \
+	rtl/lv_detect_pkg.sv rtl/lv_detect_power.sv rtl/lv_detect_cross.sv rtl/lv_detect_divider.sv \
+	rtl/lv_detect_update.sv rtl/lv_detect.sv dv/checkers/lv_detect_checker.sv \
+	dv/unit/detect/lv_detect_tb.sv
+
+.PHONY: unit-detect-full unit-detect-proof unit-fpe
+
+unit-detect-full unit-detect-proof: unit-detect-%:
+	@echo "detect: $* size"
+	$(PYTHON) dv/unit/detect/detect_cases.py --out $(BUILD)/detect/$* \
+		$(if $(filter proof,$*),--n-ch 2 --n-codes 2)
+	$(VERILATOR_BUILD) --top-module lv_detect_tb -Mdir $(BUILD)/detect/$*/obj -o Vtb \
+		$(if $(filter proof,$*),-GN_CH=2 -GN_CODES=2) $(DETECT_SOURCES) \
+		> $(BUILD)/detect/$*/build.log 2>&1 || (tail -30 $(BUILD)/detect/$*/build.log; exit 1)
+	$(BUILD)/detect/$*/obj/Vtb +stim=$(BUILD)/detect/$*/stim.txt \
+		+expect=$(BUILD)/detect/$*/expect.txt +verilator+rand+reset+2
+
+unit-fpe:
+	$(MAKE) --no-print-directory -C dv/unit/fpe test JOBS=$(JOBS)
+
+.PHONY: unit-corr
+unit-corr:
+	$(PYTHON) dv/unit/corr/run.py --jobs $(JOBS)
+
+# Generated tables match their generators
+.PHONY: check-tables
+check-tables:
+	@mkdir -p $(BUILD)/tables
+	$(PYTHON) scripts/gen_ddc_tables.py --check
+	$(PYTHON) scripts/lv_asm.py --rom $(BUILD)/tables/lv_solve_rom.svh
+	cmp $(BUILD)/tables/lv_solve_rom.svh rtl/lv_solve_rom.svh
+	@echo "check-tables: generated tables match"
+
+.PHONY: unit-solver-program
+unit-solver-program:
+	$(PYTHON) scripts/lv_asm.py --check

@@ -1,0 +1,62 @@
+// Internal link monitor
+
+module lv_tb_monitor (
+    input logic clk,
+    input logic rst_n,
+    input longint unsigned cycle
+);
+
+  import lv_pkg::*;
+
+  int fd;
+  int unsigned markers;
+
+  // Open the event log
+  task automatic open_log(input string path);
+    fd = $fopen(path, "w");
+    if (fd == 0) $fatal(1, "monitor: cannot write %s", path);
+  endtask
+
+  task automatic close_log();
+    $fdisplay(fd, "markers %0d", markers);
+    $fclose(fd);
+  endtask
+
+  // Log arrivals, jobs and fixes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      markers <= 0;
+    end else if (fd != 0) begin
+      if (lv_tb.u_dut.msgs.valid && lv_tb.u_dut.msgs.ready) begin
+        if (lv_tb.u_dut.msgs.data.kind == MSG_ARRIVAL) begin
+          $fdisplay(fd, "%0d arrival code %0d ch %0d tag %015h cut %0d overflow %0d", cycle,
+                    lv_tb.u_dut.msgs.data.code, lv_tb.u_dut.msgs.data.ch,
+                    lv_tb.u_dut.msgs.data.time_tag, lv_tb.u_dut.msgs.data.cut,
+                    lv_tb.u_dut.msgs.data.overflow);
+          $fflush(fd);
+        end else begin
+          markers <= markers + 1;
+          if (lv_tb.u_dut.msgs.data.disc) begin
+            $fdisplay(fd, "%0d marker disc time %015h gap %015h %015h", cycle,
+                      lv_tb.u_dut.msgs.data.time_tag, lv_tb.u_dut.msgs.data.gap_lo,
+                      lv_tb.u_dut.msgs.data.gap_hi);
+          end
+        end
+      end
+      if (lv_tb.u_dut.jobs.valid && lv_tb.u_dut.jobs.ready) begin
+        $fdisplay(fd, "%0d job code %0d mask %02h count %0d t_ref %015h close %0d flags %05b", cycle,
+                  lv_tb.u_dut.jobs.data.code, lv_tb.u_dut.jobs.data.mask,
+                  lv_tb.u_dut.jobs.data.count, lv_tb.u_dut.jobs.data.t_ref,
+                  lv_tb.u_dut.jobs.data.close_cycle, lv_tb.u_dut.jobs.data.flags);
+        $fflush(fd);
+      end
+      if (lv_tb.u_dut.fixes.valid && lv_tb.u_dut.fixes.ready) begin
+        $fdisplay(fd, "%0d fix code %0d status %03h release %0d", cycle,
+                  lv_tb.u_dut.fixes.data.code, lv_tb.u_dut.fixes.data.status,
+                  lv_tb.u_dut.fixes.data.release_cycle);
+        $fflush(fd);
+      end
+    end
+  end
+
+endmodule
