@@ -1,0 +1,145 @@
+# Association model
+
+from .frontend import FRAC, TAG_MOD, signed, tag_diff
+
+RATE = 192000
+WINDOW_MAX = (1 << 20) - 1
+CABLE_RANGE = 256
+
+
+def bank_window(aperture, speed):
+    if speed == 0:
+        return WINDOW_MAX
+    return min(WINDOW_MAX, -((-aperture * RATE) // speed))
+
+
+def bank_scale(speed):
+    return (speed * (1 << 25) + RATE) // (2 * RATE)
+
+
+class Bank:
+    def __init__(self, number, geom, aperture, speed):
+        self.number = number
+        self.geom = geom
+        self.aperture = aperture
+        self.speed = speed
+        self.window = bank_window(aperture, speed)
+        self.scale = bank_scale(speed)
+
+
+class Window:
+    def __init__(self, code, t_a, bank):
+        self.code = code
+        self.t_a = t_a
+        self.bank = bank
+        self.tags = {}
+        self.gap = False
+        self.duplicate = False
+        self.overflow = False
+
+
+class Association:
+    def __init__(self, config, bank, run=True):
+        self.config = config
+        self.bank = bank
+        self.run = run
+        self.windows = {}
+        self.last_disc = None
+        self.jobs = []
+        self.arr_dropped = 0
+        self.duplicates = 0
+
+    def guard(self, code):
+        return (4 * self.config.code_len[code] + self.config.w_det + 2) * 8 + CABLE_RANGE
+
+    def extent(self, window):
+        length = self.config.code_len[window.code]
+        low = (window.t_a - self.guard(window.code) * FRAC) % TAG_MOD
+        high = (window.t_a + (window.bank.window + 32 * length + CABLE_RANGE) * FRAC) % TAG_MOD
+        return low, high
+
+    def overlaps(self, window, gap_lo, gap_hi):
+        low, high = self.extent(window)
+        return tag_diff(gap_hi, low) >= 0 and tag_diff(high, gap_lo) >= 0
+
+    def close_bound(self, window):
+        length = self.config.code_len[window.code]
+        margin = window.bank.window + 64 * length + 8 * self.config.w_det + 320
+        return (window.t_a + margin * FRAC) % TAG_MOD
+
+    def on_arrival(self, message):
+        code = message["code"]
+        enabled = (self.config.code_en >> code) & 1
+        if not self.run or not enabled or message["epoch"] != self.config.epoch:
+            self.arr_dropped += 1
+            return
+        window = self.windows.get(code)
+        if window is None:
+            window = Window(code, message["tag"], self.bank)
+            self.windows[code] = window
+            if self.last_disc is not None and self.overlaps(window, *self.last_disc):
+                window.gap = True
+        offset = tag_diff(message["tag"], window.t_a)
+        if offset < -self.guard(code) * FRAC or offset > window.bank.window * FRAC:
+            self.arr_dropped += 1
+            return
+        if message["ch"] in window.tags:
+            self.duplicates += 1
+            window.duplicate = True
+            return
+        window.tags[message["ch"]] = message["tag"]
+        if message["cut"]:
+            window.gap = True
+        if message["overflow"]:
+            window.overflow = True
+
+    def on_marker(self, message):
+        if message["disc"]:
+            span = (message["gap_lo"], message["gap_hi"])
+            for window in self.windows.values():
+                if self.overlaps(window, *span):
+                    window.gap = True
+            self.last_disc = span
+        for code in sorted(self.windows):
+            window = self.windows[code]
+            if tag_diff(message["time"], self.close_bound(window)) > 0:
+                self.close(window, False, message["position"])
+                del self.windows[code]
+
+    def close(self, window, aborted, position):
+        reference = None
+        for ch in sorted(window.tags):
+            if reference is None or tag_diff(window.tags[ch], window.tags[reference]) < 0:
+                reference = ch
+        t_ref = window.tags[reference] if reference is not None else 0
+        dt = [0] * self.config.channels
+        diff = [0] * self.config.channels
+        mask = 0
+        for ch, tag in window.tags.items():
+            dt[ch] = signed(tag_diff(tag, t_ref), 32)
+            diff[ch] = signed((dt[ch] * window.bank.scale + (1 << 31)) >> 32, 32)
+            mask |= 1 << ch
+        self.jobs.append({
+            "code": window.code,
+            "bank": window.bank.number,
+            "t_ref": t_ref,
+            "ref_ch": reference if reference is not None else 0,
+            "mask": mask,
+            "count": len(window.tags),
+            "dt": dt,
+            "range_diff": diff,
+            "gap": window.gap,
+            "aborted": aborted,
+            "duplicate": window.duplicate,
+            "few": len(window.tags) < 5,
+            "overflow": window.overflow,
+            "position": position,
+        })
+
+    def process(self, messages):
+        for message in messages:
+            if message["kind"] == "arrival":
+                self.on_arrival(message)
+            else:
+                self.on_marker(message)
+        return self.jobs

@@ -1,0 +1,108 @@
+# Fix record layout
+
+import pathlib
+import string
+
+QNAN = 0x7FC00000
+BEATS = 8
+MASK32 = 0xFFFFFFFF
+HEX_DIGITS = frozenset(string.hexdigits)
+
+STATUS_BITS = {
+    "VALID": 0,
+    "SINGULAR": 1,
+    "NEG_RADICAND": 2,
+    "FEW": 3,
+    "DIVERGED": 4,
+    "GAP": 5,
+    "ABORTED": 6,
+    "DUPLICATE": 7,
+    "LATE": 8,
+    "CAND_OVERFLOW": 9,
+    "NONFINITE": 10,
+}
+
+INVALIDATING = ("SINGULAR", "FEW", "GAP", "ABORTED", "NONFINITE")
+
+
+def status_word(names):
+    word = 0
+    for name in names:
+        word |= 1 << STATUS_BITS[name]
+    return word
+
+
+def status_names(word):
+    return [name for name, bit in STATUS_BITS.items() if (word >> bit) & 1]
+
+
+def finish_status(flags):
+    # Set VALID from the invalidating flags
+    names = set(flags)
+    names.discard("VALID")
+    if not names.intersection(INVALIDATING):
+        names.add("VALID")
+    return status_word(names)
+
+
+def pack(record, sequence):
+    status = record["status"]
+    beat0 = (status & 0xFFF) | (record["count"] & 0xF) << 12 | (record["code"] & 0x7) << 16
+    beat0 |= (record["bank"] & 1) << 19 | (record["ref_ch"] & 0x7) << 20 | (record["mask"] & 0xFF) << 24
+    beat0 |= (sequence & MASK32) << 32
+    beat1 = record["t_ref"] & ((1 << 60) - 1)
+    if status & 1:
+        x, y, z, distance = record["x"], record["y"], record["z"], record["range"]
+    else:
+        x = y = z = distance = QNAN
+    beat2 = (x & MASK32) | (y & MASK32) << 32
+    beat3 = (z & MASK32) | (distance & MASK32) << 32
+    dt = [value & MASK32 for value in record["dt"]] + [0] * (8 - len(record["dt"]))
+    beats = [beat0, beat1, beat2, beat3]
+    for pair in range(4):
+        beats.append(dt[2 * pair] | dt[2 * pair + 1] << 32)
+    return beats
+
+
+def unpack(beats):
+    beat0 = beats[0]
+    dt = []
+    for pair in range(4):
+        for half in range(2):
+            value = (beats[4 + pair] >> (32 * half)) & MASK32
+            dt.append(value - (1 << 32) if value >> 31 else value)
+    return {
+        "status": beat0 & 0xFFF,
+        "count": (beat0 >> 12) & 0xF,
+        "code": (beat0 >> 16) & 0x7,
+        "bank": (beat0 >> 19) & 1,
+        "ref_ch": (beat0 >> 20) & 0x7,
+        "mask": (beat0 >> 24) & 0xFF,
+        "sequence": beat0 >> 32,
+        "t_ref": beats[1] & ((1 << 60) - 1),
+        "x": beats[2] & MASK32,
+        "y": beats[2] >> 32,
+        "z": beats[3] & MASK32,
+        "range": beats[3] >> 32,
+        "dt": dt,
+    }
+
+
+def read_beats(path):
+    values = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text:
+                continue
+            if len(text) != 16 or any(char not in HEX_DIGITS for char in text):
+                raise ValueError(f"{pathlib.Path(path).name} line {number} is not a 64-bit hex beat: {text[:40]!r}")
+            values.append(int(text, 16))
+    return values
+
+
+def write_beats(path, records):
+    with open(path, "w") as handle:
+        for beats in records:
+            for beat in beats:
+                handle.write(f"{beat:016x}\n")

@@ -1,0 +1,250 @@
+# Synthetic hydrophone scenes
+
+# Each digitizer sample is the average of the continuous signal over one sample period centred on its
+# instant. A change to this model needs a new detector bias table, because the table was measured on it.
+
+import math
+
+import numpy as np
+
+SAMPLE_RATE = 192000.0
+SAMPLES_PER_CHIP = 32
+SAMPLE_BITS = 24
+INDEX_MODULUS = 1 << 48
+TAG_FRAC = 4096
+TAG_MODULUS = INDEX_MODULUS * TAG_FRAC
+COORD_SCALE = 4096
+CABLE_SCALE = 4096
+Q16 = 65536
+
+
+def lfsr_sequence(taps, degree, length):
+    # Fibonacci form of a[i + degree] = xor of a[i + t] for every nonzero term x^t below x^degree
+    state = [1] + [0] * (degree - 1)
+    out = []
+    for _ in range(length):
+        out.append(state[0])
+        feedback = 0
+        for t in taps:
+            feedback ^= state[t]
+        state = state[1:] + [feedback]
+    return np.array(out, dtype=np.uint8)
+
+
+def kasami_small_set():
+    # Small Kasami set of degree 6 (Kasami, 1966): an m-sequence u from the primitive
+    # x^6 + x + 1, its decimation w by 2^3 + 1 (period 7), and u xor every shift of w.
+    u = lfsr_sequence([0, 1], 6, 63)
+    w = u[(9 * np.arange(63)) % 63]
+    codes = [u]
+    for shift in range(7):
+        codes.append(u ^ np.roll(w, -shift))
+    return codes
+
+
+def gold_set(count=8):
+    # Gold codes of degree 9 (Gold, 1967): the m-sequence u from the primitive x^9 + x^4 + 1
+    # and its decimation v by 2^1 + 1 form a preferred pair because 9 is odd.
+    u = lfsr_sequence([0, 4], 9, 511)
+    v = u[(3 * np.arange(511)) % 511]
+    codes = [u, v]
+    shift = 0
+    while len(codes) < count:
+        codes.append(u ^ np.roll(v, -shift))
+        shift += 1
+    return codes
+
+
+def code_chips(family, member):
+    if family == "kasami63":
+        return kasami_small_set()[member]
+    if family == "gold511":
+        return gold_set(member + 1)[member]
+    raise ValueError(f"unknown code family {family}")
+
+
+def periodic_correlation(a, b):
+    sa = 1 - 2 * a.astype(np.int64)
+    sb = 1 - 2 * b.astype(np.int64)
+    return np.array([int(np.dot(sa, np.roll(sb, k))) for k in range(len(a))])
+
+
+def tag_error(tag, arrival):
+    # Split off the whole samples before going to float, because adding a float offset near 2**47
+    # to wrap the difference would round it to 1/64 of a sample
+    whole = math.floor(arrival)
+    units = (int(tag) - whole * TAG_FRAC) % TAG_MODULUS
+    if units >= TAG_MODULUS // 2:
+        units -= TAG_MODULUS
+    return units / TAG_FRAC - (arrival - whole)
+
+
+def quantize_coordinate(metres):
+    return int(round(metres * COORD_SCALE))
+
+
+def quantize_cable(samples):
+    return int(round(samples * CABLE_SCALE))
+
+
+class Ping:
+    def __init__(self, code, chips, emit, target, amplitude, phase, echo=None):
+        self.code = code
+        self.chips = chips
+        self.emit = emit
+        self.target = np.asarray(target, dtype=float)
+        self.amplitude = amplitude
+        self.phase = phase
+        self.echo = echo
+
+
+class Scene:
+    def __init__(self, definition):
+        self.definition = definition
+        self.seed = int(definition.get("seed", 1))
+        self.rng = np.random.default_rng(self.seed)
+        self.carrier_hz = float(definition["carrier_hz"])
+        self.sound_speed_reg = int(round(float(definition["sound_speed"]) * Q16))
+        self.sound_speed = self.sound_speed_reg / Q16
+        self.aperture_reg = int(round(float(definition["aperture"]) * Q16))
+        self.geom = [[quantize_coordinate(v) for v in h] for h in definition["hydrophones"]]
+        self.hydrophones = np.array(self.geom, dtype=float) / COORD_SCALE
+        self.channels = len(self.geom)
+        self.cable_reg = [quantize_cable(v) for v in definition.get("cable_delay", [0.0] * self.channels)]
+        self.start_index = int(definition.get("start_index", 0))
+        self.frame_count = int(definition.get("frames", 0))
+        self.noise_rms = float(definition.get("noise_rms", 0.0))
+        self.codes = {}
+        for slot in definition["codes"]:
+            self.codes[int(slot["slot"])] = code_chips(slot["family"], int(slot["member"]))
+        self.pings = []
+        for entry in definition["pings"]:
+            code = int(entry["code"])
+            phase = entry.get("phase")
+            if phase is None:
+                phase = float(self.rng.uniform(0.0, 2.0 * np.pi))
+            self.pings.append(Ping(code, self.codes[code], self.start_index + float(entry["emit"]),
+                                   entry["target"], float(entry.get("amplitude", 1 << 20)), float(phase),
+                                   entry.get("echo")))
+        if definition.get("fraction_sweep"):
+            self.align_fraction_sweep()
+
+    def cable_samples(self, ch):
+        return self.cable_reg[ch] / CABLE_SCALE
+
+    def travel_samples(self, target):
+        distance = np.linalg.norm(self.hydrophones - target[None, :], axis=1)
+        return distance / self.sound_speed * SAMPLE_RATE
+
+    def arrivals(self, ping):
+        return ping.emit + self.travel_samples(ping.target)
+
+    def align_fraction_sweep(self):
+        # Place the digitizer-side arrivals on the 64 fractions k/64 of each channel's own
+        # decimation period. The cable delays set channel ch to ch/8 of the period and the
+        # emission times add ping p's p/64, so every ping must come from one target.
+        first = self.pings[0]
+        for ping in self.pings[1:]:
+            if not np.allclose(ping.target, first.target):
+                raise ValueError("a fraction sweep needs every ping from one target")
+        period = 8.0
+        arrive = self.arrivals(first) - first.emit
+        cables = []
+        for ch in range(self.channels):
+            base = self.cable_samples(ch)
+            want = ch + ch / 8.0 * period
+            offset = (want - (arrive[ch] + base)) % period
+            cables.append(quantize_cable(base + offset))
+        self.cable_reg = cables
+        for number, ping in enumerate(self.pings):
+            ping.emit = period * np.floor(ping.emit / period) + number / 64.0 * period
+
+    def sweep_fractions(self):
+        out = []
+        for ping in self.pings:
+            arrive = self.arrivals(ping)
+            for ch in range(self.channels):
+                position = (arrive[ch] + self.cable_samples(ch) - ch) % 8.0
+                out.append(position / 8.0)
+        return out
+
+    def frame_indices(self):
+        # Build the index sequence with gaps, stale repeats and wrap
+        gaps = {int(g[0]): int(g[1]) for g in self.definition.get("gaps", [])}
+        stale = {int(s[0]): int(s[1]) for s in self.definition.get("stale", [])}
+        indices = []
+        index = self.start_index
+        for position in range(self.frame_count):
+            if position in stale:
+                indices.append((index - stale[position]) % INDEX_MODULUS)
+                continue
+            if position in gaps:
+                index += gaps[position]
+            indices.append(index % INDEX_MODULUS)
+            index += 1
+        return indices
+
+    def time_of(self, indices):
+        # Unwrap indices to absolute sample times
+        out = np.empty(len(indices), dtype=float)
+        base = self.start_index
+        for position, index in enumerate(indices):
+            delta = (index - base) % INDEX_MODULUS
+            if delta >= INDEX_MODULUS // 2:
+                delta -= INDEX_MODULUS
+            out[position] = base + delta
+        return out
+
+    def ping_wave(self, ping, times, delay, gain):
+        # Integrate the chips piecewise over each sample period
+        omega = 2.0 * np.pi * self.carrier_hz / SAMPLE_RATE
+        length = len(ping.chips) * SAMPLES_PER_CHIP
+        signs = 1.0 - 2.0 * ping.chips.astype(float)
+        edges = np.arange(len(ping.chips) + 1) * SAMPLES_PER_CHIP
+        chip_area = signs * (np.sin(omega * edges[1:] + ping.phase) - np.sin(omega * edges[:-1] + ping.phase)) / omega
+        cumulative = np.concatenate(([0.0], np.cumsum(chip_area)))
+
+        def primitive(u):
+            u = np.clip(u, 0.0, float(length))
+            chip = np.minimum((u // SAMPLES_PER_CHIP).astype(np.int64), len(ping.chips) - 1)
+            start = chip * SAMPLES_PER_CHIP
+            partial = signs[chip] * (np.sin(omega * u + ping.phase) - np.sin(omega * start + ping.phase)) / omega
+            return cumulative[chip] + partial
+
+        local = times - delay
+        inside = (local > -1.0) & (local < length + 1.0)
+        out = np.zeros(len(times))
+        u = local[inside]
+        out[inside] = gain * (primitive(u + 0.5) - primitive(u - 0.5))
+        return out
+
+    def synthesize(self):
+        indices = self.frame_indices()
+        times = self.time_of(indices)
+        wave = np.zeros((len(indices), self.channels))
+        for ping in self.pings:
+            arrive = self.arrivals(ping)
+            for ch in range(self.channels):
+                delay = arrive[ch] + self.cable_samples(ch)
+                wave[:, ch] += self.ping_wave(ping, times, delay, ping.amplitude)
+                if ping.echo:
+                    echo_delay = delay + float(ping.echo["delay_ms"]) * 1e-3 * SAMPLE_RATE
+                    echo_gain = ping.amplitude * 10.0 ** (float(ping.echo["gain_db"]) / 20.0)
+                    wave[:, ch] += self.ping_wave(ping, times, echo_delay, echo_gain)
+        if self.noise_rms > 0.0:
+            wave += self.rng.normal(0.0, self.noise_rms, size=wave.shape)
+        limit = (1 << (SAMPLE_BITS - 1)) - 1
+        samples = np.clip(np.rint(wave), -limit - 1, limit).astype(np.int64)
+        return indices, samples
+
+    def truth(self):
+        out = []
+        for number, ping in enumerate(self.pings):
+            out.append({
+                "ping": number,
+                "code": ping.code,
+                "emit": ping.emit,
+                "target": [float(v) for v in ping.target],
+                "arrival": [float(v) for v in self.arrivals(ping)],
+            })
+        return out
