@@ -97,3 +97,12 @@ check-tables:
 .PHONY: unit-solver-program
 unit-solver-program:
 	$(PYTHON) scripts/lv_asm.py --check
+
+.PHONY: unit-assoc-full unit-assoc-proof
+unit-assoc-full unit-assoc-proof: unit-assoc-%:
+	@mkdir -p $(BUILD)/assoc/$*
+	$(VERILATOR_BUILD) --top-module lv_assoc_tb -Mdir $(BUILD)/assoc/$* -o Vtb \
+		$(if $(filter proof,$*),-GN_CH=2 -GN_CODES=2,-GN_CH=8 -GN_CODES=8) \
+		-f dv/unit/assoc/lv_assoc_tb.f > $(BUILD)/assoc/$*/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/assoc/$*/build.log; exit 1)
+	$(BUILD)/assoc/$*/Vtb +verilator+rand+reset+2

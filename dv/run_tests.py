@@ -20,6 +20,8 @@ UNIT_TESTS = {
     "unit_corr": ["make --no-print-directory unit-corr JOBS=2"],
     "unit_detect_full": ["make --no-print-directory unit-detect-full JOBS=2"],
     "unit_detect_proof": ["make --no-print-directory unit-detect-proof JOBS=2"],
+    "unit_assoc_full": ["make --no-print-directory unit-assoc-full JOBS=2"],
+    "unit_assoc_proof": ["make --no-print-directory unit-assoc-proof JOBS=2"],
     "unit_solver_program": ["make --no-print-directory unit-solver-program"],
     "tables": ["make --no-print-directory check-tables"],
 }

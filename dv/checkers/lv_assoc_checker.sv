@@ -1,0 +1,204 @@
+// Association checker
+
+module lv_assoc_checker #(
+    parameter int unsigned N_CH = 8,
+    parameter int unsigned N_CODES = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic run,
+    input logic [N_CODES-1:0] code_en,
+    input logic [N_CODES-1:0][lv_pkg::CODE_LEN_W-1:0] code_len,
+    input logic [lv_pkg::W_DET_W-1:0] w_det,
+    input logic [lv_pkg::BANKS-1:0][lv_pkg::WIN_W-1:0] geom_window,
+    input logic [lv_pkg::BANKS-1:0][lv_pkg::SCALE_W-1:0] geom_scale,
+    input logic [lv_pkg::BANKS-1:0] assoc_busy,
+    input logic ev_arr_dropped,
+    input logic ev_duplicate,
+
+    input logic msgs_valid,
+    input logic msgs_ready,
+    input lv_pkg::det_msg_t msgs_data,
+    input logic jobs_valid,
+    input logic jobs_ready,
+    input lv_pkg::job_t jobs_data,
+
+    input logic issue,
+    input logic issue_marker,
+    input logic [lv_pkg::CODE_W-1:0] issue_code,
+    input lv_pkg::tag_t issue_time,
+    input logic [N_CODES-1:0] win_open,
+    input logic [N_CODES-1:0] win_queued,
+    input logic [N_CODES-1:0] win_bank,
+    input logic [N_CODES-1:0][N_CH-1:0] win_mask,
+    input lv_pkg::tag_t win_t_a[N_CODES],
+    input logic do_add,
+    input logic [lv_pkg::CODE_W-1:0] add_code,
+    input logic [lv_pkg::CH_W-1:0] add_ch,
+    input logic close_push,
+    input logic close_ready,
+    input logic fire,
+    input logic [lv_pkg::CODE_W-1:0] fire_code,
+    input logic fire_aborted,
+    input logic job_push,
+    input logic job_ready,
+    input logic [$clog2(lv_pkg::JOB_DEPTH + 1)-1:0] job_level,
+    input logic [1:0] jobs_in_flight
+);
+
+  import lv_pkg::*;
+
+  localparam int unsigned JOB_LEVEL_W = $clog2(JOB_DEPTH + 1);
+  localparam int unsigned CLOSE_WAIT = CLOSE_SPACING * (N_CODES + 1) + 8;
+  localparam int unsigned WAIT_W = $clog2(CLOSE_WAIT + 2);
+  localparam int unsigned MAX_IN_FLIGHT = 2;
+
+  logic job_room;
+
+  assign job_room = JOB_LEVEL_W'(job_level) + JOB_LEVEL_W'(jobs_in_flight) < JOB_LEVEL_W'(JOB_DEPTH);
+
+  // Handshakes
+  a_msgs_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msgs_valid && !msgs_ready |=> msgs_valid && $stable(
+      msgs_data
+  ))
+  else $error("msgs changed before ready");
+
+  a_jobs_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobs_valid && !jobs_ready |=> jobs_valid && $stable(
+      jobs_data
+  ))
+  else $error("jobs changed before ready");
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !msgs_ready && !jobs_valid)
+  else $error("association link active in reset");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {msgs_ready, jobs_valid, ev_arr_dropped, ev_duplicate, assoc_busy}
+  ))
+  else $error("association control output unknown");
+
+  // One arrival per channel and window
+  a_one_per_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) do_add |-> !win_mask[add_code][add_ch])
+  else $error("code %0d channel %0d took a second arrival", add_code, add_ch);
+
+  for (genvar c = 0; c < N_CODES; c++) begin : g_window
+    a_open_has_arrival :
+    assert property (@(posedge clk) disable iff (!rst_n) win_open[c] |-> win_mask[c] != '0)
+    else $error("code %0d window open with no arrival", c);
+
+    a_queued_is_open :
+    assert property (@(posedge clk) disable iff (!rst_n) win_queued[c] |-> win_open[c])
+    else $error("code %0d queued without a window", c);
+  end
+
+  // Events
+  a_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ev_arr_dropped && ev_duplicate))
+  else $error("drop and duplicate in one cycle");
+
+  // Close spacing
+  a_fire_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |=> !fire [* CLOSE_SPACING - 1])
+  else $error("closes less than %0d cycles apart", CLOSE_SPACING);
+
+  a_push_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |=> !job_push [* CLOSE_SPACING - 1])
+  else $error("jobs queued less than %0d cycles apart", CLOSE_SPACING);
+
+  a_fire_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> win_queued[fire_code])
+  else $error("close of code %0d fired without a request", fire_code);
+
+  // Queues never overflow
+  a_close_room :
+  assert property (@(posedge clk) disable iff (!rst_n) close_push |-> close_ready)
+  else $error("close queue overflow");
+
+  a_job_room :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> job_ready)
+  else $error("job queue overflow");
+
+  a_job_ready_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_ready == (JOB_LEVEL_W'(job_level) < JOB_LEVEL_W'(JOB_DEPTH)))
+  else $error("job queue ready disagrees with its level");
+
+  a_job_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      JOB_LEVEL_W'(job_level) + JOB_LEVEL_W'(jobs_in_flight) <= JOB_LEVEL_W'(JOB_DEPTH)
+      && jobs_in_flight <= 2'(MAX_IN_FLIGHT))
+  else $error("job queue reservation broken");
+
+  // Busy banks keep their geometry
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    a_bank_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) assoc_busy[b] |=> $stable(
+        geom_window[b]
+    ) && $stable(
+        geom_scale[b]
+    ))
+    else $error("bank %0d changed while association used it", b);
+  end
+
+  // Closes due on a marker fire within CLOSE_WAIT cycles that have room in the job queue
+  logic [N_CODES-1:0] due;
+  logic [N_CODES-1:0] must_abort;
+  logic [ WAIT_W-1:0] wait_count [N_CODES];
+
+  function automatic logic signed [TAG_W-1:0] close_edge(input int unsigned code);
+    logic [TAG_W-1:0] samples;
+    samples = TAG_W'(geom_window[win_bank[code]]) + TAG_W'(64 * code_len[code]) + TAG_W'(8 * w_det)
+        + TAG_W'(CLOSE_MARGIN);
+    return signed'(samples << FRAC_W);
+  endfunction
+
+  for (genvar c = 0; c < N_CODES; c++) begin : g_close
+    logic issue_due;
+    logic abort_now;
+
+    assign issue_due = issue && issue_marker && issue_code == CODE_W'(c) && win_open[c]
+        && !win_queued[c] && run && code_en[c] && tag_diff(
+        issue_time, win_t_a[c]
+    ) > close_edge(
+        c
+    );
+    assign abort_now = win_open[c] && !win_queued[c] && (!run || !code_en[c]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        due[c] <= 1'b0;
+        must_abort[c] <= 1'b0;
+        wait_count[c] <= '0;
+      end else begin
+        if (fire && fire_code == CODE_W'(c)) begin
+          due[c] <= 1'b0;
+          must_abort[c] <= 1'b0;
+          wait_count[c] <= '0;
+        end else begin
+          if (issue_due) due[c] <= 1'b1;
+          if (abort_now) must_abort[c] <= 1'b1;
+          if ((due[c] || must_abort[c]) && job_room && wait_count[c] <= WAIT_W'(CLOSE_WAIT)) begin
+            wait_count[c] <= wait_count[c] + 1'b1;
+          end
+        end
+      end
+    end
+
+    a_close_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n) wait_count[c] <= WAIT_W'(CLOSE_WAIT))
+    else $error("code %0d close waited past %0d cycles", c, CLOSE_WAIT);
+
+    a_abort_flag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fire && fire_code == CODE_W'(c) |-> fire_aborted == must_abort[c])
+    else $error("code %0d closed with ABORTED %0b", c, fire_aborted);
+  end
+
+endmodule
