@@ -1,0 +1,161 @@
+# Slow-corner synthesis script
+
+# Take the words of the command line
+lassign $argv platform_dir file_list sdc_file out_dir threads effort
+if {$effort eq ""} {
+  set effort medium
+}
+
+set units {lv_ingest lv_ddc lv_corr lv_detect lv_assoc lv_fpe lv_solve lv_regs}
+set instances {u_ingest u_ddc u_corr u_detect u_assoc u_fpe u_solve u_regs}
+
+proc say {text} {
+  puts "synth: $text"
+  flush stdout
+}
+
+# Check the platform
+set lib_dir $platform_dir/lib/NLDM
+if {$platform_dir eq "" || ![file isdirectory $lib_dir]} {
+  error "no ASAP7 platform at '$platform_dir'"
+}
+
+# Read the slow-corner RVT cells first, since the first library sets the
+# units, then the macros
+set cell_libs {
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+}
+set macro_libs {fakeram7_2048x39.lib fakeram7_64x256.lib fakeregfile_128x64.lib}
+
+say "reading libraries from $lib_dir"
+foreach lib [concat $cell_libs $macro_libs] {
+  read_liberty $lib_dir/$lib
+}
+
+# Bar the cells that the platform bars
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# Estimate wires from the technology
+read_lef $platform_dir/lef/asap7_tech_1x_201209.lef
+read_lef $platform_dir/lef/asap7sc7p5t_28_R_1x_220121a.lef
+flow_source $platform_dir/setRC.tcl
+
+# Read the file list
+set include_dirs {}
+set sources {}
+set list_handle [open $file_list r]
+foreach line [split [read $list_handle] "\n"] {
+  set word [string trim $line]
+  if {$word eq "" || [string match "#*" $word] || [string match "//*" $word]} {
+    continue
+  }
+  if {[regexp {^\+incdir\+(.*?)\+?$} $word -> dir]} {
+    lappend include_dirs $dir
+  } else {
+    lappend sources $word
+  }
+}
+close $list_handle
+
+set rtl_options [list -top lv_top]
+foreach dir $include_dirs {
+  lappend rtl_options -include $dir
+}
+say "reading [llength $sources] sources from $file_list"
+read_rtl {*}$rtl_options {*}$sources
+
+# Keep stored values in their own polarity for equivalence checks
+set_design_rules -same_polarity
+set_reset_inputs rst_n
+set_thread_count $threads
+
+say "synthesizing at $effort effort"
+read_sdc $sdc_file
+synthesize -effort $effort
+
+# Write the netlist and reports
+say "writing the netlist and reports to $out_dir"
+file mkdir $out_dir
+write_netlist $out_dir/lv_top.v
+report_results > $out_dir/results.txt
+report_cell_usage > $out_dir/cells.txt
+report_estimate -path_count 4 > $out_dir/estimate.txt
+report_memories > $out_dir/memories.txt
+report_self_check > $out_dir/self_check.txt
+report_check_types > $out_dir/design_rules.txt
+report_checks -path_count 10 > $out_dir/paths.txt
+report_checks -path_count 1000 -format end > $out_dir/endpoints.txt
+
+# Find the worst slack of the layout estimate
+set estimate_worst 1e30
+set estimate_handle [open $out_dir/estimate.txt r]
+foreach line [split [read $estimate_handle] "\n"] {
+  if {[regexp {^Path from .* slack (-?[0-9.]+)$} $line -> slack] && $slack < $estimate_worst} {
+    set estimate_worst $slack
+  }
+}
+close $estimate_handle
+
+# Read the totals
+set results_handle [open $out_dir/results.txt r]
+set results [read $results_handle]
+close $results_handle
+regexp -line {^cells (\d+)} $results -> cell_count
+regexp -line {^registers (\d+)} $results -> register_count
+regexp -line {^area ([0-9.]+)} $results -> area
+set netlist_worst [worst_slack]
+
+# Find the worst endpoint among pins or ports, and count the failing ones
+proc worst_endpoint {ends} {
+  set worst 1e30
+  set worst_end -
+  set failing 0
+  foreach end $ends {
+    set slack [get_property $end slack_max]
+    if {$slack < 0} {
+      incr failing
+    }
+    if {$slack < $worst} {
+      set worst $slack
+      set worst_end [get_full_name $end]
+    }
+  }
+  return [list $worst $failing $worst_end]
+}
+
+# Write the summary, with the paths that end in each unit
+set summary [open $out_dir/summary.txt w]
+puts $summary "cells $cell_count, of them registers $register_count"
+puts $summary "area $area um2"
+puts $summary "worst slack by the layout estimate [format %.1f $estimate_worst] ps"
+puts $summary "worst slack of the netlist [format %.1f $netlist_worst] ps"
+puts $summary "total negative slack of the netlist [format %.1f [total_negative_slack]] ps"
+puts $summary ""
+puts $summary [format "%-10s %10s %9s  %s" unit slack_ps failing endpoint]
+foreach unit $units instance $instances {
+  set ends [get_pins -quiet -of_objects [get_cells -quiet $instance.*] -filter "direction == input"]
+  lassign [worst_endpoint $ends] worst failing worst_end
+  puts $summary [format "%-10s %10.1f %9d  %s" $unit $worst $failing $worst_end]
+  report_checks -to $ends -path_count 3 > $out_dir/paths_$unit.txt
+}
+lassign [worst_endpoint [all_outputs]] worst failing worst_end
+puts $summary [format "%-10s %10.1f %9d  %s" outputs $worst $failing $worst_end]
+close $summary
+
+# Print the summary
+set summary [open $out_dir/summary.txt r]
+puts -nonewline [read $summary]
+close $summary
+
+say "worst slack [format %.1f $estimate_worst] ps by the layout estimate, [format %.1f $netlist_worst] ps in the netlist"
+
+# Fail on a missed clock by either measure
+if {$estimate_worst < 0 || $netlist_worst < 0} {
+  say "clock missed, see $out_dir/summary.txt"
+  exit 1
+}
+say "clock met"
