@@ -11,7 +11,8 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 VERILATOR ?= verilator
-VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) \
+COVERAGE_FLAGS ?=
+VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(COVERAGE_FLAGS) \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-CFLAGS -O2 -CFLAGS -Wno-unknown-warning-option
 
@@ -21,7 +22,11 @@ TB_FILES := dv/tb/lv_tb_digitizer.sv dv/tb/lv_tb_apb.sv dv/tb/lv_tb_sink.sv dv/t
 
 include tools/tools.mk
 
-.PHONY: all lint elab test tb unit-tests top-tests clean
+# Synthesis and timing at the slow corner
+SYNTH_DIR := $(BUILD)/synth
+SYNTH_SDC := syn/lv_top.sdc
+
+.PHONY: all lint elab test test-long coverage synth tb clean
 
 all: lint elab test
 
@@ -43,10 +48,16 @@ elab:
 	$(ELAB_CMD)
 	@echo "elab: passed"
 
+synth:
+	@echo "synth: $(TOP) at full size, reports in $(SYNTH_DIR)"
+	@mkdir -p $(SYNTH_DIR)
+	$(SYNTH_CMD) 2> $(SYNTH_DIR)/synth.log || (grep -E '^(ERROR|Warning)' $(SYNTH_DIR)/synth.log; exit 1)
+
 # Top-level testbench
 tb: $(BUILD)/tb/Vlv_tb
 
 $(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null | grep -v '^+') $(CHECKERS) $(TB_FILES)
+	@mkdir -p $(BUILD)
 	@echo "tb: building the top-level testbench"
 	$(VERILATOR_BUILD) --top-module lv_tb -Mdir $(BUILD)/tb -o Vlv_tb \
 		-f $(RTL_F) -f $(MACRO_F) $(CHECKERS) $(TB_FILES) > $(BUILD)/tb.log 2>&1 \
@@ -55,6 +66,15 @@ $(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/n
 # Every self-checking test
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+
+# Cases too long for every run
+test-long:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --long
+
+# Line and branch coverage of the RTL over the tests
+coverage:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --coverage
+	$(PYTHON) dv/coverage_report.py $(BUILD)/cov
 
 clean:
 	rm -rf $(BUILD)
@@ -76,14 +96,15 @@ unit-detect-full unit-detect-proof: unit-detect-%:
 		$(if $(filter proof,$*),-GN_CH=2 -GN_CODES=2) $(DETECT_SOURCES) \
 		> $(BUILD)/detect/$*/build.log 2>&1 || (tail -30 $(BUILD)/detect/$*/build.log; exit 1)
 	$(BUILD)/detect/$*/obj/Vtb +stim=$(BUILD)/detect/$*/stim.txt \
-		+expect=$(BUILD)/detect/$*/expect.txt +verilator+rand+reset+2
+		+expect=$(BUILD)/detect/$*/expect.txt +verilator+rand+reset+2 \
+		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/detect_$*.dat)
 
 unit-fpe:
 	$(MAKE) --no-print-directory -C dv/unit/fpe test JOBS=$(JOBS)
 
 .PHONY: unit-corr
 unit-corr:
-	$(PYTHON) dv/unit/corr/run.py --jobs $(JOBS)
+	$(PYTHON) dv/unit/corr/run.py --jobs $(JOBS) --build $(BUILD)/corr
 
 # Generated tables match their generators
 .PHONY: check-tables
@@ -105,4 +126,5 @@ unit-assoc-full unit-assoc-proof: unit-assoc-%:
 		$(if $(filter proof,$*),-GN_CH=2 -GN_CODES=2,-GN_CH=8 -GN_CODES=8) \
 		-f dv/unit/assoc/lv_assoc_tb.f > $(BUILD)/assoc/$*/build.log 2>&1 \
 		|| (tail -30 $(BUILD)/assoc/$*/build.log; exit 1)
-	$(BUILD)/assoc/$*/Vtb +verilator+rand+reset+2
+	$(BUILD)/assoc/$*/Vtb +verilator+rand+reset+2 \
+		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/assoc_$*.dat)

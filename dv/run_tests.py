@@ -27,7 +27,24 @@ UNIT_TESTS = {
 }
 
 # Top-level cases, each a definition in dv/tests/cases
-TOP_CASES = ["ping_63", "sweep_63"]
+TOP_CASES = [
+    "ping_63",
+    "sweep_63",
+    "close_burst",
+    "abort_burst",
+    "backpressure_random",
+    "backpressure_stall",
+    "coplanar",
+    "few",
+    "run_toggle",
+    "code_disable",
+    "commit_overlap",
+    "reset_mid",
+    "snr_0db",
+]
+
+# Cases that run for tens of minutes, outside the regular run (make test-long)
+LONG_CASES = ["realrate_8x511"]
 
 TIMEOUT_SECONDS = 3000
 
@@ -66,11 +83,12 @@ def run_commands(name, commands, env_extra=None):
     return True, time.monotonic() - start
 
 
-def top_case_commands(case, seed):
-    out = BUILD / "cases" / case
+def top_case_commands(case, seed, build, coverage_dir=None):
+    out = build / "cases" / case
+    coverage = f" +verilator+coverage+file+{coverage_dir}/top_{case}.dat" if coverage_dir else ""
     return [
         f"{sys.executable} -m lvmodel.cases --case {case} --out {out}",
-        f"{BUILD}/tb/Vlv_tb +case={out} +verilator+rand+reset+2 +verilator+seed+{seed}",
+        f"{build}/tb/Vlv_tb +case={out} +verilator+rand+reset+2 +verilator+seed+{seed}{coverage}",
         f"{sys.executable} -m lvmodel.check {out}",
     ]
 
@@ -85,16 +103,39 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", nargs="*", default=None)
+    parser.add_argument("--long", action="store_true", help="run only the long cases")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line and branch coverage into build/cov")
     args = parser.parse_args()
 
+    global LOGS
+    build = BUILD
+    coverage_env = {}
+    make_extra = ""
+    coverage_dir = None
+    if args.coverage:
+        build = BUILD / "cov"
+        LOGS = build / "logs"
+        coverage_dir = build / "data"
+        coverage_dir.mkdir(parents=True, exist_ok=True)
+        for stale in coverage_dir.glob("*.dat"):
+            stale.unlink()
+        coverage_env = {"COVERAGE_FLAGS": "--coverage-line --coverage-user",
+                        "COVERAGE_DIR": str(coverage_dir)}
+        make_extra = f" BUILD={build}"
     LOGS.mkdir(parents=True, exist_ok=True)
     known = read_known_issues()
 
     tests = {}
-    for name, commands in UNIT_TESTS.items():
-        tests[name] = (commands, None)
-    for index, case in enumerate(TOP_CASES):
-        tests[f"top_{case}"] = (top_case_commands(case, index + 1), MODEL_ENV)
+    unit_tests = {} if args.long else UNIT_TESTS
+    top_cases = LONG_CASES if args.long else TOP_CASES
+    for name, commands in unit_tests.items():
+        commands = [command + make_extra if command.startswith("make ") else command
+                    for command in commands]
+        tests[name] = (commands, dict(coverage_env))
+    for index, case in enumerate(top_cases):
+        tests[f"top_{case}"] = (top_case_commands(case, index + 1, build, coverage_dir),
+                                {**MODEL_ENV, **coverage_env})
     if args.only:
         tests = {name: value for name, value in tests.items() if name in args.only}
     if not tests:
@@ -103,8 +144,11 @@ def main():
 
     if any(name.startswith("top_") for name in tests):
         print("building the top-level testbench", flush=True)
-        build = subprocess.run(["make", "--no-print-directory", "tb", f"JOBS={args.jobs}"], cwd=ROOT)
-        if build.returncode != 0:
+        command = ["make", "--no-print-directory", "tb", f"JOBS={args.jobs}"]
+        if args.coverage:
+            command.append(f"BUILD={build}")
+        result = subprocess.run(command, cwd=ROOT, env={**os.environ, **coverage_env})
+        if result.returncode != 0:
             print("testbench build failed")
             print(f"0 passed, {len(tests)} failed")
             return 1
@@ -126,7 +170,8 @@ def main():
             else:
                 failed.append(name)
                 state = "FAIL"
-            print(f"{state:20s} {name} ({seconds:.0f} s, log build/logs/{name}.log)", flush=True)
+            print(f"{state:20s} {name} ({seconds:.0f} s, log {LOGS.relative_to(ROOT)}/{name}.log)",
+                  flush=True)
             for line in summary_lines(name):
                 print(f"    {line}", flush=True)
 

@@ -44,7 +44,7 @@ def build(size_name, build_dir, jobs):
         "verilator", "--binary", "--timing", "--assert", "--top-module", "tb_corr",
         "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
         "-O2", "-CFLAGS", "-O2", "-j", str(jobs), "--Mdir", str(obj), "-o", "Vtb_corr",
-        *params, *[str(ROOT / f) for f in RTL],
+        *params, *os.environ.get("COVERAGE_FLAGS", "").split(), *[str(ROOT / f) for f in RTL],
     ]
     log = build_dir / f"build_{size_name}.log"
     print(f"corr: building the {size_name}-size testbench", flush=True)
@@ -67,6 +67,8 @@ def run_case(name, binary, build_dir, seed):
     ]
     if info["rate"]:
         command.append("+rate")
+    if os.environ.get("COVERAGE_DIR"):
+        command.append(f"+verilator+coverage+file+{os.environ['COVERAGE_DIR']}/corr_{name}.dat")
     log = build_dir / f"{name}.log"
     start = time.monotonic()
     passed = False

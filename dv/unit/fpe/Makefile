@@ -29,6 +29,7 @@ test: $(OBJ)/Vtb_lv_fpe $(VECTORS)/main.hex
 	@echo "fpe: running the testbench, seed $(SEED)"
 	$(OBJ)/Vtb_lv_fpe +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  +main=$(VECTORS)/main.hex +div=$(VECTORS)/div.hex +sqrt=$(VECTORS)/sqrt.hex \
+	  $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/fpe.dat) \
 	  | tee $(BUILD)/test-$(SEED).log
 	@grep -q "^[0-9]* passed, 0 failed$$" $(BUILD)/test-$(SEED).log
 
@@ -40,7 +41,7 @@ $(VECTORS)/main.hex: $(HERE)gen_vectors.py
 
 $(OBJ)/Vtb_lv_fpe: $(SOURCES) $(LINT_CONFIG)
 	@echo "fpe: building the testbench"
-	$(VERILATOR) --binary --timing --assert -Wall -j $(JOBS) \
+	$(VERILATOR) --binary --timing --assert -Wall -j $(JOBS) $(COVERAGE_FLAGS) \
 	  --x-assign unique --x-initial unique -CFLAGS -O2 \
 	  --top-module tb_lv_fpe --Mdir $(OBJ) $(LINT_CONFIG) $(SOURCES)
 
