@@ -39,12 +39,12 @@ First review
      - A commit that waited for a cycle with no open window never applied under two interleaved beacons, and a queued job could be solved with a mix of old and new geometry.
      - high
      - Two active geometry banks. Each window takes the current bank when it opens and keeps it through its solve.
-     - commit tests with overlapping beacons and a queued job, not built yet
+     - ``top_commit_overlap``
    * - R5
      - Windows open when RUN fell survived the pause, and the delay lines kept samples from before it, so a stale half ping gave a late VALID fix and duplicate records.
      - high
      - A run epoch travels with the data, the first frame after RUN rises starts a new run, and stale or disabled detector and window state is dropped.
-     - RUN toggled in mid-ping, not built yet
+     - ``top_run_toggle``, ``top_code_disable``
    * - R6
      - GAP was set only by discontinuities seen while the window was open, so a gap in the nearest channel's code before the first arrival, or in the farthest channel's code after the window, gave a VALID fix.
      - high
@@ -54,7 +54,7 @@ First review
      - Eight windows closing together, followed by eight aborts, put sixteen full solves inside one T_FIX, so records left LATE and the job queue stalled the input.
      - high
      - ABORTED jobs are not solved and take a few cycles. The job queue is 16 deep.
-     - close burst test, not built yet
+     - ``top_close_burst``, ``top_abort_burst``
    * - R8
      - In a 1 km field with 2 m of height spread, plain binary32 residuals give 4 to 13 mm of vertical error.
      - high
@@ -92,7 +92,7 @@ Second review
      - After a reset in mid-ping the epoch counter restarts at the same value, so detector RAM entries from before the reset matched the new epoch and continued their windows.
      - high
      - One valid flop per detector, cleared by reset, by RUN rising and by disabling its code. Without it the RAM entry counts as fresh.
-     - detector unit test (reset and epoch cases)
+     - detector unit test (reset and epoch cases), ``top_reset_mid``
    * - S3
      - A gap of 140,000 frames inside a ping with a 128,000-sample window was marked only on the frame after it, which lay outside the ping's extent, so the fix stayed VALID.
      - high

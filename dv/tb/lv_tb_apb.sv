@@ -2,6 +2,7 @@
 
 module lv_tb_apb (
     input logic clk,
+    input logic tb_rst_n,
     input logic rst_n,
 
     output logic [11:0] paddr,
@@ -17,28 +18,37 @@ module lv_tb_apb (
 
     input int unsigned frames_accepted,
     input int unsigned frames_total,
+    input int unsigned records,
     input logic drained,
     output int unsigned errors,
     output int unsigned frame_limit,
+    output logic hold_reset,
+    output int unsigned resets,
     output logic done
 );
 
   typedef enum int {
     ACCESS_WRITE,
     ACCESS_READ,
-    ACCESS_POLL
+    ACCESS_POLL,
+    ACCESS_RESET,
+    ACCESS_IDLE,
+    ACCESS_RECORDS
   } access_kind_e;
 
   typedef struct {
-    int unsigned after_frames;
+    int unsigned  after_frames;
     access_kind_e kind;
-    logic [11:0] addr;
-    logic [31:0] data;
-    logic [31:0] mask;
+    logic [11:0]  addr;
+    logic [31:0]  data;
+    logic [31:0]  mask;
+    int unsigned  count;
+    int unsigned  extra_frames;
   } access_t;
 
   access_t script[$];
   int unsigned position;
+  longint unsigned waiting_cycles;
 
   // Load script
   task automatic load(input string path);
@@ -49,16 +59,23 @@ module lv_tb_apb (
     logic [11:0] addr;
     logic [31:0] data;
     logic [31:0] mask;
+    int unsigned count;
+    int unsigned extra;
     access_t access;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "apb: cannot open %s", path);
-    while ($fgets(line, fd) > 0) begin
+    waiting_cycles = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (line.len() < 2) continue;
       if ($sscanf(line, "%d %s", after, kind) != 2) $fatal(1, "apb: malformed line '%s'", line);
       access.after_frames = after;
       access.data = '0;
       access.mask = '0;
       access.addr = '0;
+      access.count = 0;
+      access.extra_frames = 0;
       if (kind == "W") begin
         if ($sscanf(line, "%d %s %h %h", after, kind, addr, data) != 4)
           $fatal(1, "apb: malformed write '%s'", line);
@@ -75,6 +92,26 @@ module lv_tb_apb (
       end else if (kind == "P") begin
         access.kind = ACCESS_POLL;
         access.addr = 12'h008;
+      end else if (kind == "X") begin
+        // The optional last field lets frames through in the first cycle after the reset
+        extra = 0;
+        if ($sscanf(line, "%d %s %d %d", after, kind, count, extra) < 3 || count == 0)
+          $fatal(1, "apb: malformed reset '%s'", line);
+        access.kind = ACCESS_RESET;
+        access.count = count;
+        access.extra_frames = extra;
+        waiting_cycles += count;
+      end else if (kind == "I") begin
+        if ($sscanf(line, "%d %s %d", after, kind, count) != 3)
+          $fatal(1, "apb: malformed idle '%s'", line);
+        access.kind  = ACCESS_IDLE;
+        access.count = count;
+        waiting_cycles += count;
+      end else if (kind == "D") begin
+        if ($sscanf(line, "%d %s %d", after, kind, count) != 3)
+          $fatal(1, "apb: malformed record wait '%s'", line);
+        access.kind  = ACCESS_RECORDS;
+        access.count = count;
       end else begin
         $fatal(1, "apb: unknown access '%s'", line);
       end
@@ -87,24 +124,41 @@ module lv_tb_apb (
   typedef enum int {
     PHASE_IDLE,
     PHASE_SETUP,
-    PHASE_ACCESS
+    PHASE_ACCESS,
+    PHASE_RESET,
+    PHASE_WAIT
   } phase_e;
 
   phase_e phase;
   int unsigned shown;
+  int unsigned countdown;
+  int unsigned release_limit;
 
   assign pprot = 3'b000;
-  assign done = position == script.size();
+  assign done  = position == script.size();
 
   // Hold frames back until every access due before them has run
   always_comb begin
     frame_limit = '1;
-    if (position < script.size()) frame_limit = script[position].after_frames;
+    if (position < script.size()) begin
+      frame_limit = script[position].after_frames;
+      if (release_limit > frame_limit) frame_limit = release_limit;
+    end
   end
+
+  // Accesses due after the last frame wait until the block has drained
+  function automatic bit due(input int unsigned line);
+    return line < script.size() && frames_accepted >= script[line].after_frames
+        && (script[line].after_frames < frames_total || drained);
+  endfunction
+
+  function automatic bit is_transfer(input access_kind_e kind);
+    return kind == ACCESS_WRITE || kind == ACCESS_READ || kind == ACCESS_POLL;
+  endfunction
 
   // Step through the script one transfer at a time
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!tb_rst_n) begin
       phase <= PHASE_IDLE;
       psel <= 1'b0;
       penable <= 1'b0;
@@ -115,29 +169,83 @@ module lv_tb_apb (
       position <= 0;
       errors <= 0;
       shown <= '1;
+      hold_reset <= 1'b0;
+      resets <= 0;
+      countdown <= 0;
+      release_limit <= 0;
     end else begin
       unique case (phase)
         PHASE_IDLE: begin
-          // Accesses due after the last frame wait until the block has drained
-          if (position < script.size() && frames_accepted >= script[position].after_frames
-              && (script[position].after_frames < frames_total || drained)) begin
-            if ((position % 16 == 0 || script[position].kind == ACCESS_POLL) && shown != position) begin
+          if (rst_n && due(position)) begin
+            if ((position % 16 == 0 || !is_transfer(
+                    script[position].kind
+                )) && shown != position) begin
               shown <= position;
               $display("apb: access %0d of %0d after %0d frames", position, script.size(),
                        frames_accepted);
               $fflush();
             end
-            paddr <= script[position].addr;
-            pwrite <= script[position].kind == ACCESS_WRITE;
-            pwdata <= script[position].data;
-            pstrb <= script[position].kind == ACCESS_WRITE ? 4'hF : 4'h0;
-            psel <= 1'b1;
-            phase <= PHASE_SETUP;
+            unique case (script[position].kind)
+              ACCESS_RESET: begin
+                $display("apb: reset for %0d cycles after %0d frames", script[position].count,
+                         frames_accepted);
+                hold_reset <= 1'b1;
+                countdown <= script[position].count;
+                resets <= resets + 1;
+                phase <= PHASE_RESET;
+              end
+              ACCESS_IDLE, ACCESS_RECORDS: begin
+                countdown <= script[position].count;
+                phase <= PHASE_WAIT;
+              end
+              default: begin
+                paddr  <= script[position].addr;
+                pwrite <= script[position].kind == ACCESS_WRITE;
+                pwdata <= script[position].data;
+                pstrb  <= script[position].kind == ACCESS_WRITE ? 4'hF : 4'h0;
+                psel   <= 1'b1;
+                phase  <= PHASE_SETUP;
+              end
+            endcase
+          end
+        end
+        PHASE_RESET: begin
+          if (countdown > 1) begin
+            countdown <= countdown - 1;
+          end else begin
+            // Start the next transfer in the same edge that releases reset, so its setup phase
+            // falls in the first cycle after reset
+            hold_reset <= 1'b0;
+            position <= position + 1;
+            release_limit <= frames_accepted + script[position].extra_frames;
+            if (due(position + 1) && is_transfer(script[position+1].kind)) begin
+              paddr  <= script[position+1].addr;
+              pwrite <= script[position+1].kind == ACCESS_WRITE;
+              pwdata <= script[position+1].data;
+              pstrb  <= script[position+1].kind == ACCESS_WRITE ? 4'hF : 4'h0;
+              psel   <= 1'b1;
+              phase  <= PHASE_SETUP;
+            end else begin
+              phase <= PHASE_IDLE;
+            end
+          end
+        end
+        PHASE_WAIT: begin
+          if (script[position].kind == ACCESS_IDLE) begin
+            if (countdown > 1) begin
+              countdown <= countdown - 1;
+            end else begin
+              position <= position + 1;
+              phase <= PHASE_IDLE;
+            end
+          end else if (records >= script[position].count) begin
+            position <= position + 1;
+            phase <= PHASE_IDLE;
           end
         end
         PHASE_SETUP: begin
           penable <= 1'b1;
-          phase <= PHASE_ACCESS;
+          phase   <= PHASE_ACCESS;
         end
         default: begin
           if (pready) begin
@@ -156,8 +264,8 @@ module lv_tb_apb (
               ACCESS_READ: begin
                 if (pslverr || ((prdata & script[position].mask)
                     != (script[position].data & script[position].mask))) begin
-                  $display("apb: ERROR read %03h = %08h (error %0d), expected %08h mask %08h", paddr,
-                           prdata, pslverr, script[position].data, script[position].mask);
+                  $display("apb: ERROR read %03h = %08h (error %0d), expected %08h mask %08h",
+                           paddr, prdata, pslverr, script[position].data, script[position].mask);
                   errors <= errors + 1;
                 end
                 position <= position + 1;

@@ -5,6 +5,7 @@ module lv_tb_digitizer #(
     localparam int unsigned FRAME_W = 48 + 24 * N_CH
 ) (
     input logic clk,
+    input logic tb_rst_n,
     input logic rst_n,
 
     output logic [FRAME_W-1:0] tdata,
@@ -14,6 +15,7 @@ module lv_tb_digitizer #(
     input int unsigned frame_limit,
     output int unsigned accepted,
     output int unsigned late_frames,
+    output int unsigned longest_stall,
     output logic done
 );
 
@@ -24,6 +26,7 @@ module lv_tb_digitizer #(
   bit real_rate;
   longint unsigned cycle;
   longint unsigned start_cycle;
+  int unsigned stall;
 
   // Load frames
   task automatic load(input string path, input bit real_pacing);
@@ -69,10 +72,10 @@ module lv_tb_digitizer #(
     return start_cycle + (longint'(frame) * PERIOD_QUARTERS) / 4;
   endfunction
 
-  assign done = accepted == frames.size();
+  assign done  = accepted == frames.size();
   assign tdata = (accepted < frames.size()) ? frames[accepted] : '0;
 
-  // Offer frames
+  // Offer frames, from the first cycle after any reset
   always_comb begin
     tvalid = 1'b0;
     if (rst_n && accepted < frames.size() && accepted < frame_limit) begin
@@ -80,19 +83,28 @@ module lv_tb_digitizer #(
     end
   end
 
-  // Count handshakes and late frames
+  // Count handshakes, late frames and input stalls across block resets
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!tb_rst_n) begin
       accepted <= 0;
       late_frames <= 0;
+      longest_stall <= 0;
+      stall <= 0;
       cycle <= 0;
       start_cycle <= 64;
     end else begin
       cycle <= cycle + 1;
       if (tvalid && tready) accepted <= accepted + 1;
-      if (real_rate && accepted + 1 < frames.size() && !(tvalid && tready)
-          && cycle == due_cycle(accepted + 1)) begin
+      if (real_rate && accepted + 1 < frames.size() && !(tvalid && tready) && cycle == due_cycle(
+              accepted + 1
+          )) begin
         late_frames <= late_frames + 1;
+      end
+      if (tvalid && !tready) begin
+        stall <= stall + 1;
+        if (stall + 1 > longest_stall) longest_stall <= stall + 1;
+      end else begin
+        stall <= 0;
       end
     end
   end

@@ -2,6 +2,7 @@
 
 module lv_tb_monitor (
     input logic clk,
+    input logic tb_rst_n,
     input logic rst_n,
     input longint unsigned cycle
 );
@@ -10,6 +11,8 @@ module lv_tb_monitor (
 
   int fd;
   int unsigned markers;
+  longint unsigned close_cycle[$];
+  longint unsigned job_cycle[$];
 
   // Open the event log
   task automatic open_log(input string path);
@@ -22,11 +25,21 @@ module lv_tb_monitor (
     $fclose(fd);
   endtask
 
+  task automatic note_reset(input longint unsigned tb_cycle);
+    if (fd != 0) $fdisplay(fd, "%0d reset at testbench cycle %0d", cycle, tb_cycle);
+  endtask
+
+  // Write the close and solver-accept cycle of every job
+  task automatic finish(input int fd_sim);
+    foreach (close_cycle[index]) $fdisplay(fd_sim, "close_cycle %0d", close_cycle[index]);
+    foreach (job_cycle[index]) $fdisplay(fd_sim, "job_cycle %0d", job_cycle[index]);
+  endtask
+
   // Log arrivals, jobs and fixes
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!tb_rst_n) begin
       markers <= 0;
-    end else if (fd != 0) begin
+    end else if (rst_n && fd != 0) begin
       if (lv_tb.u_dut.msgs.valid && lv_tb.u_dut.msgs.ready) begin
         if (lv_tb.u_dut.msgs.data.kind == MSG_ARRIVAL) begin
           $fdisplay(fd, "%0d arrival code %0d ch %0d tag %015h cut %0d overflow %0d", cycle,
@@ -44,11 +57,13 @@ module lv_tb_monitor (
         end
       end
       if (lv_tb.u_dut.jobs.valid && lv_tb.u_dut.jobs.ready) begin
-        $fdisplay(fd, "%0d job code %0d mask %02h count %0d t_ref %015h close %0d flags %05b", cycle,
-                  lv_tb.u_dut.jobs.data.code, lv_tb.u_dut.jobs.data.mask,
+        $fdisplay(fd, "%0d job code %0d mask %02h count %0d t_ref %015h close %0d flags %05b",
+                  cycle, lv_tb.u_dut.jobs.data.code, lv_tb.u_dut.jobs.data.mask,
                   lv_tb.u_dut.jobs.data.count, lv_tb.u_dut.jobs.data.t_ref,
                   lv_tb.u_dut.jobs.data.close_cycle, lv_tb.u_dut.jobs.data.flags);
         $fflush(fd);
+        close_cycle.push_back(longint'(lv_tb.u_dut.jobs.data.close_cycle));
+        job_cycle.push_back(cycle);
       end
       if (lv_tb.u_dut.fixes.valid && lv_tb.u_dut.fixes.ready) begin
         $fdisplay(fd, "%0d fix code %0d status %03h release %0d", cycle,

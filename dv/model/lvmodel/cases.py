@@ -20,11 +20,14 @@ FIRST_BANK = 1
 TAIL_FRAMES = 256
 CLOSE_MARGIN_FRAMES = 64
 DRAIN_CYCLES = 40000
+# The testbench watchdog allows this many cycles a frame before the drain time
+WATCHDOG_FRAME_CYCLES = 800
 
 REG_ID = 0x000
 REG_CTRL = 0x004
 REG_STATUS = 0x008
 REG_CODE_EN = 0x00C
+REG_IRQ_STATUS = 0x010
 REG_NCO_FWORD = 0x020
 REG_DDC_SHIFT = 0x024
 REG_W_DET = 0x028
@@ -50,6 +53,14 @@ CNT_ARR_DROPPED = 5
 CNT_DUPLICATES = 6
 CNT_RECORDS = 7
 
+IRQ_STALE = 1 << 1
+IRQ_GAP = 1 << 2
+IRQ_LATE = 1 << 3
+IRQ_DROP = 1 << 4
+IRQ_SLVERR = 1 << 5
+IRQ_STICKY = IRQ_STALE | IRQ_GAP | IRQ_LATE | IRQ_DROP | IRQ_SLVERR
+CABLE_LIMIT = 1 << 20
+
 STATUS_RUN = 1 << 0
 STATUS_PENDING = 1 << 1
 STATUS_BANK_SHIFT = 2
@@ -73,7 +84,7 @@ def make_config(definition, scene):
     config = frontend.Config(CHANNELS, CODES)
     config.nco_fword = int(round(scene.carrier_hz / signal.SAMPLE_RATE * 2**32)) % 2**32
     config.ddc_shift = int(registers.get("ddc_shift", 17))
-    config.cable = list(scene.cable_reg)
+    config.cable = [scene.cable_register(ch) for ch in range(CHANNELS)]
     config.w_det = int(registers.get("w_det", 64))
     config.holdoff = int(registers.get("holdoff", 4 * 63 + 64))
     config.alpha = int(registers.get("cfar_alpha", 2048))
@@ -93,7 +104,7 @@ def make_config(definition, scene):
     return config
 
 
-def apb_lines(config, scene, frames, counters):
+def apb_lines(config, scene, frames, counters, irq=None):
     lines = []
 
     def write(address, value, after=0):
@@ -148,6 +159,8 @@ def apb_lines(config, scene, frames, counters):
     # Read counters at the end
     for slot, value in counters.items():
         read(REG_COUNTERS + 4 * slot, value, after=frames)
+    if irq is not None:
+        read(REG_IRQ_STATUS, irq[0], irq[1], after=frames)
     return lines
 
 
@@ -171,6 +184,50 @@ def provisional_frames(scene, config, bank):
     return int(last) + 2 * TAIL_FRAMES
 
 
+def anchor_tags(messages):
+    # The first arrival of each code opens its window
+    anchors = {}
+    for message in messages:
+        if message["kind"] == "arrival" and message["code"] not in anchors:
+            anchors[message["code"]] = message["tag"]
+    return anchors
+
+
+def place_tags(definition, scene, bank, messages):
+    # Move a channel's tag by its CABLE_DELAY register alone, so the samples and the emission order stay
+    anchors = anchor_tags(messages)
+    tags = {}
+    for message in messages:
+        if message["kind"] == "arrival":
+            tags.setdefault((message["code"], message["ch"]), message["tag"])
+    wanted = {}
+    for entry in definition.get("place_tags", []):
+        code = int(entry.get("code", 0))
+        ch = int(entry["ch"])
+        if (code, ch) not in tags or code not in anchors:
+            raise ValueError(f"code {code} channel {ch} gives no arrival to place")
+        if entry.get("edge") == "high":
+            offset = bank.window * frontend.FRAC + int(entry.get("beyond", 0))
+        else:
+            offset = int(entry["offset"])
+        target = (anchors[code] + offset) % frontend.TAG_MOD
+        change = frontend.tag_diff(tags[(code, ch)], target)
+        register = scene.cable_register(ch) + change
+        if not 0 <= register < CABLE_LIMIT:
+            raise ValueError(f"channel {ch} needs CABLE_DELAY {register}, outside 0 to {CABLE_LIMIT - 1}")
+        scene.register_offset[ch] += change
+        wanted[(code, ch)] = offset
+        print(f"  channel {ch} placed at anchor {offset:+d} by a register offset of {change:+d}", flush=True)
+    return wanted
+
+
+def run_front(definition, scene, indices, samples):
+    config = make_config(definition, scene)
+    print("running the front end", flush=True)
+    front = frontend.FrontEnd(indices, samples, config)
+    return config, front, front.messages()
+
+
 def model_case(definition):
     scene = signal.Scene(definition)
     config = make_config(definition, scene)
@@ -183,9 +240,22 @@ def model_case(definition):
 
     print(f"synthesizing {scene.frame_count} frames, {len(scene.pings)} pings", flush=True)
     indices, samples = scene.synthesize()
-    print("running the front end", flush=True)
-    front = frontend.FrontEnd(indices, samples, config)
-    messages = front.messages()
+    config, front, messages = run_front(definition, scene, indices, samples)
+
+    # Place tags, then run again with the new registers and confirm where they landed
+    if definition.get("place_tags"):
+        print("placing tags", flush=True)
+        wanted = place_tags(definition, scene, bank, messages)
+        config, front, messages = run_front(definition, scene, indices, samples)
+        anchors = anchor_tags(messages)
+        for message in messages:
+            key = (message.get("code"), message["ch"])
+            if message["kind"] == "arrival" and key in wanted:
+                landed = frontend.tag_diff(message["tag"], anchors[key[0]])
+                if landed != wanted.pop(key):
+                    raise ValueError(f"channel {key[1]} landed at anchor {landed:+d}")
+        if wanted:
+            raise ValueError(f"no arrival after placing {sorted(wanted)}")
     print("associating", flush=True)
     association = assoc.Association(config, bank)
     jobs = association.process(messages)
@@ -239,8 +309,21 @@ def arrival_errors(messages, truth):
     return out
 
 
+def drain_cycles(definition, frames):
+    # A case slower than the watchdog allows carries the difference in its drain time
+    cycles = int(definition.get("drain_cycles", DRAIN_CYCLES))
+    per_frame = int(definition.get("frame_cycles", WATCHDOG_FRAME_CYCLES))
+    return cycles + frames * max(0, per_frame - WATCHDOG_FRAME_CYCLES)
+
+
 def build(name, out_dir):
     definition = load_definition(name)
+
+    # Cases with mode changes, resets or output stalls take the timeline model
+    from . import timeline
+    if timeline.uses_timeline(definition):
+        return timeline.build(name, definition, out_dir)
+
     out = pathlib.Path(out_dir)
     out.mkdir(parents=True, exist_ok=True)
     result = model_case(definition)
@@ -264,7 +347,17 @@ def build(name, out_dir):
         CNT_ARR_DROPPED: result["association"].arr_dropped,
         CNT_DUPLICATES: result["association"].duplicates,
     }
-    lines = apb_lines(config, scene, frames, counters)
+    irq = None
+    if definition.get("check_irq"):
+        association = result["association"]
+        value = (IRQ_STALE if counters[CNT_STALE] else 0) | (IRQ_GAP if counters[CNT_GAPS] else 0)
+        value |= IRQ_DROP if association.arr_dropped else 0
+        mask = IRQ_STICKY
+        # Whether a duplicate alone raises DROP is not stated, so leave the bit out then
+        if association.duplicates and not association.arr_dropped:
+            mask &= ~IRQ_DROP
+        irq = (value, mask)
+    lines = apb_lines(config, scene, frames, counters, irq)
 
     write_frames(out / "frames.hex", result["indices"], result["samples"])
     (out / "apb.txt").write_text("\n".join(lines) + "\n")
@@ -273,7 +366,7 @@ def build(name, out_dir):
         "frames": frames,
         "records": len(records),
         "pacing": definition.get("pacing", "fast"),
-        "drain_cycles": int(definition.get("drain_cycles", DRAIN_CYCLES)),
+        "drain_cycles": drain_cycles(definition, frames),
         "sink_ready_pct": int(definition.get("sink_ready_pct", 100)),
         "seed": scene.seed,
     }
@@ -293,6 +386,7 @@ def build(name, out_dir):
             "mask": expect.get("mask", (1 << CHANNELS) - 1),
             "arrival_us": float(expect.get("arrival_us", 2.0)),
             "fix_mm": expect.get("fix_mm"),
+            "records": expect.get("records", []),
         },
         "records": [record.unpack(entry) for entry in beats],
         "float64": [entry.get("float64") for entry in records],
@@ -300,6 +394,9 @@ def build(name, out_dir):
     }
     if definition.get("fraction_sweep"):
         model["sweep_fractions"] = scene.sweep_fractions()
+    if definition.get("float_reference"):
+        from . import float_frontend
+        model["float_reference"] = float_frontend.reference(definition, result)
     (out / "model.json").write_text(json.dumps(model, indent=1))
 
     worst = max((abs(e) for e in model["arrival_errors_us"]), default=float("nan"))

@@ -7,7 +7,7 @@ import sys
 
 import numpy as np
 
-from . import record, signal, solver
+from . import float_frontend, record, signal, solver
 
 RATE = 192000.0
 FRAC = 4096.0
@@ -57,14 +57,102 @@ def nearest_ping(pings, entry):
     return best[1] if best else None
 
 
-def float64_fix(model, entry):
-    # Solve the record's own offsets in float64
-    positions = np.array(model["geometry"], dtype=float) / FRAC
+def record_expect(expect, number):
+    # Per-record entries override the case-wide expectation
+    merged = {key: value for key, value in expect.items() if key != "records"}
+    overrides = expect.get("records", [])
+    if number < len(overrides):
+        merged.update(overrides[number])
+    return merged
+
+
+def float64_fix(model, entry, number=None):
+    # Solve the record's own offsets in float64, with the geometry bank that the record used
+    geometry, scale = model["geometry"], model["scale"]
+    banks = model.get("record_banks")
+    if banks and number is not None and number < len(banks):
+        geometry, scale = banks[number]["geometry"], banks[number]["scale"]
+    positions = np.array(geometry, dtype=float) / FRAC
     diffs = np.zeros(model["channels"])
     for ch in range(model["channels"]):
         dt = entry["dt"][ch]
-        diffs[ch] = ((dt * model["scale"] + (1 << 31)) >> 32) / 2.0**20
+        diffs[ch] = ((dt * scale + (1 << 31)) >> 32) / 2.0**20
     return solver.reference_solve(positions, entry["mask"], entry["ref_ch"], diffs)
+
+
+def segment_starts(model, count):
+    # Sequence numbers start again from 0 after every block reset
+    segments = model.get("segments") or [count]
+    return [sum(segments[:k]) for k in range(len(segments))]
+
+
+def expected_sequence(model, number):
+    return number - max(first for first in segment_starts(model, number + 1) if first <= number)
+
+
+def check_records_extra(tally, model, entries):
+    expect = model["expect"]
+    for number, entry in enumerate(entries):
+        want = record_expect(expect, number)
+        if "bank" in want:
+            tally.check(entry["bank"] == want["bank"], f"record {number} geometry bank {entry['bank']}, "
+                        f"expected {want['bank']}")
+        if not entry["status"] & 1:
+            nan = [key for key in ("x", "y", "z", "range") if entry[key] != record.QNAN]
+            tally.check(not nan, f"record {number} without VALID holds the quiet NaN in its position fields")
+
+
+def check_latency(tally, model, sim, count):
+    # Every record is first offered T_FIX cycles after its close, unless the sink still holds an earlier one
+    closes = sim.get("close_cycle", [])
+    offers = sim.get("first_offer_cycle", [])
+    last_beats = sim.get("last_beat_cycle", [])
+    jobs = sim.get("job_cycle", [])
+    if not model["expect"].get("latency", True) or count == 0:
+        return
+    print("latency from close to first beat", flush=True)
+    t_fix = int(model.get("t_fix", 20000))
+    tally.check(len(closes) == count and len(offers) >= count and len(jobs) == count,
+                f"{len(closes)} jobs seen at the solver, {len(offers)} records offered, {count} records taken")
+    firsts = set(segment_starts(model, count))
+    exact = []
+    waited = []
+    for number in range(min(len(closes), len(offers), count)):
+        latency = offers[number] - closes[number]
+        blocked = (number not in firsts and number - 1 < len(last_beats)
+                   and last_beats[number - 1] >= closes[number] + t_fix)
+        if blocked:
+            waited.append(latency)
+            tally.check(latency > t_fix, f"record {number} offered {latency} cycles after its close, "
+                        "once the sink took the one before")
+        else:
+            exact.append(latency)
+            tally.check(latency == t_fix, f"record {number} offered {latency} cycles after its close")
+        tally.check(jobs[number] >= closes[number],
+                    f"record {number} job reached the solver {jobs[number] - closes[number]} cycles after its close")
+    if exact:
+        print(f"measured close to first beat {min(exact)} to {max(exact)} cycles over {len(exact)} records")
+    if waited:
+        print(f"measured close to first beat behind a stalled sink {min(waited)} to {max(waited)} cycles "
+              f"over {len(waited)} records")
+    if jobs and closes:
+        spans = [job - close for job, close in zip(jobs, closes)]
+        print(f"measured close to solver start {min(spans)} to {max(spans)} cycles")
+
+
+def check_resets(tally, model, sim):
+    if "reset_violations" in sim:
+        tally.check(sim["reset_violations"][0] == 0,
+                    f"{sim['reset_violations'][0]} cycles in reset with a port offering or accepting a transfer")
+    if len(model.get("segments", [])) > 1:
+        resets = sim.get("resets", [0])[0]
+        tally.check(resets == len(model["segments"]) - 1, f"{resets} block resets in mid-traffic")
+        print(f"measured {sim.get('reset_cycles', [0])[0]} cycles in reset after power-up")
+    stall = model["expect"].get("input_stall_min")
+    if stall is not None:
+        seen = sim.get("longest_input_stall", [0])[0]
+        tally.check(seen >= stall, f"input held off for {seen} cycles at most, at least {stall} wanted")
+        print(f"measured longest input stall {seen} cycles")
 
 
 def main(argv=None):
@@ -123,23 +211,28 @@ def main(argv=None):
 
     # Check status bits
     print("status", flush=True)
-    want_status = record.status_word(expect["status"])
     for number, entry in enumerate(entries):
+        want = record_expect(expect, number)
         names = record.status_names(entry["status"])
-        tally.check(entry["status"] == want_status,
-                    f"record {number} status {'|'.join(names) or 'none'}, expected {'|'.join(expect['status'])}")
-        tally.check(entry["sequence"] == number, f"record {number} sequence number {entry['sequence']}")
+        if want["status"] is not None:
+            tally.check(entry["status"] == record.status_word(want["status"]),
+                        f"record {number} status {'|'.join(names) or 'none'}, expected {'|'.join(want['status'])}")
+        tally.check(entry["sequence"] == expected_sequence(model, number),
+                    f"record {number} sequence number {entry['sequence']}")
 
     # Check arrival times against the truth
     print("arrival times against the synthetic truth", flush=True)
     worst_arrival = 0.0
     arrivals = 0
     for number, entry in enumerate(entries):
+        want = record_expect(expect, number)
         ping = nearest_ping(pings, entry)
         if ping is None:
             tally.check(False, f"record {number} code {entry['code']} matches no ping")
             continue
-        tally.check(entry["mask"] == expect["mask"], f"record {number} channel mask {entry['mask']:02x}")
+        if want["mask"] is not None:
+            tally.check(entry["mask"] == want["mask"],
+                        f"record {number} channel mask {entry['mask']:02x}, expected {want['mask']:02x}")
         errors = []
         for ch in range(model["channels"]):
             if not (entry["mask"] >> ch) & 1:
@@ -150,25 +243,45 @@ def main(argv=None):
         worst = max((abs(e) for e in errors), default=float("inf"))
         worst_arrival = max(worst_arrival, worst)
         arrivals += len(errors)
-        tally.check(worst <= expect["arrival_us"],
+        if want["arrival_us"] is None:
+            continue
+        tally.check(worst <= want["arrival_us"],
                     f"record {number} ping {ping['ping']} worst channel error {worst:.3f} us "
-                    f"(limit {expect['arrival_us']} us)")
+                    f"(limit {want['arrival_us']} us)")
 
-    # Check fixes against the float64 solve
+    # Check fixes against the float64 solve, where the record is expected to hold one
     worst_fix = None
-    if expect.get("fix_mm") is not None:
+    checked = [number for number in range(len(entries)) if record_expect(expect, number).get("fix_mm") is not None]
+    if checked:
         print("fixes against the float64 solve", flush=True)
         worst_fix = 0.0
-        for number, entry in enumerate(entries):
-            reference = float64_fix(model, entry)
+        for number in checked:
+            entry = entries[number]
+            limit = float(record_expect(expect, number)["fix_mm"])
+            reference = float64_fix(model, entry, number)
             if reference.get("fix") is None or not entry["status"] & 1:
                 tally.check(False, f"record {number} has no fix to compare")
                 continue
             fix = [solver.bits_to_float(entry[key]) for key in ("x", "y", "z")]
             error_mm = solver.distance_mm(fix, reference["fix"])
             worst_fix = max(worst_fix, error_mm)
-            tally.check(error_mm <= float(expect["fix_mm"]),
-                        f"record {number} fix {error_mm:.3f} mm from float64 (limit {expect['fix_mm']} mm)")
+            tally.check(error_mm <= limit, f"record {number} fix {error_mm:.3f} mm from float64 (limit {limit} mm)")
+
+    # Check that every ping gave one record
+    print("pings against the records", flush=True)
+    for ping in pings:
+        if ping["ping"] in expect.get("unreported_pings", []):
+            continue
+        matched = sum(1 for entry in entries if nearest_ping(pings, entry) is ping)
+        tally.check(matched == 1, f"ping {ping['ping']} code {ping['code']} reported by {matched} records")
+
+    check_records_extra(tally, model, entries)
+    check_latency(tally, model, sim, len(entries))
+    check_resets(tally, model, sim)
+
+    # Compare the rms arrival error with the float64 front end
+    if "float_reference" in model:
+        float_frontend.check(tally, model["float_reference"], entries, pings, nearest_ping, model["channels"])
 
     print(f"measured worst arrival error {worst_arrival:.3f} us over {arrivals} channel arrivals")
     if worst_fix is not None:

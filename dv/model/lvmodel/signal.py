@@ -111,6 +111,8 @@ class Scene:
         self.hydrophones = np.array(self.geom, dtype=float) / COORD_SCALE
         self.channels = len(self.geom)
         self.cable_reg = [quantize_cable(v) for v in definition.get("cable_delay", [0.0] * self.channels)]
+        # Register-only part of CABLE_DELAY, in tag units, which does not delay the signal
+        self.register_offset = [0] * self.channels
         self.start_index = int(definition.get("start_index", 0))
         self.frame_count = int(definition.get("frames", 0))
         self.noise_rms = float(definition.get("noise_rms", 0.0))
@@ -237,14 +239,20 @@ class Scene:
         samples = np.clip(np.rint(wave), -limit - 1, limit).astype(np.int64)
         return indices, samples
 
+    def cable_register(self, ch):
+        return self.cable_reg[ch] + self.register_offset[ch]
+
     def truth(self):
+        # A register offset moves the time that the block must report by the same amount
         out = []
         for number, ping in enumerate(self.pings):
+            arrive = self.arrivals(ping)
+            reported = [float(arrive[ch]) - self.register_offset[ch] / CABLE_SCALE for ch in range(self.channels)]
             out.append({
                 "ping": number,
                 "code": ping.code,
                 "emit": ping.emit,
                 "target": [float(v) for v in ping.target],
-                "arrival": [float(v) for v in self.arrivals(ping)],
+                "arrival": reported,
             })
         return out
