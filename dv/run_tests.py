@@ -41,10 +41,18 @@ TOP_CASES = [
     "commit_overlap",
     "reset_mid",
     "snr_0db",
+    "gap_near",
+    "gap_far",
+    "stale_wrap",
+    "window_edge",
+    "carrier_32k",
+    "carrier_18k",
+    "multipath",
+    "two_beacons",
 ]
 
 # Cases that run for tens of minutes, outside the regular run (make test-long)
-LONG_CASES = ["realrate_8x511"]
+LONG_CASES = ["ping_511", "realrate_8x511"]
 
 TIMEOUT_SECONDS = 3000
 
