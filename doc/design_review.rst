@@ -69,7 +69,7 @@ First review
      - An 18-bit baseband with a fixed scale cannot hold a 24-bit input, and a 0 dB ping over a 10 LSB noise floor rounds to zero.
      - medium
      - Superseded by S4: the baseband is 24 bits wide with a static output shift.
-     - 0 dB test, not built yet
+     - ``top_snr_0db``
 
 Second review
 -------------
@@ -102,12 +102,12 @@ Second review
      - With an 18-bit baseband, a shift that keeps a 16 LSB noise floor above zero clips a full-scale ping by 30 dB, and the clipped chips no longer carry sub-sample timing.
      - high
      - The DDC output, delay lines, accumulators and power are widened to 24-bit I and Q, with two delay-line macros per channel.
-     - full-scale ping test, not built yet
+     - ``top_full_scale``, ``top_snr_0db``
    * - S5
      - A field symmetric about the reference's x makes theta_x exactly zero in Chan step 1, and the reciprocal in step 2 turns the whole solve into NaN with VALID set.
      - high
      - Theta values below a fixed magnitude are raised to it with their sign before the reciprocal, and a position that is not finite clears VALID and sets NONFINITE.
-     - symmetric-field solve, run by the assembler check
+     - symmetric-field solve in ``unit_solver_program``
    * - S6
      - After a long gap, each detector window left open across it closed separately and opened its own association window, giving up to eight FEW records for one ping and more solves than T_FIX allows.
      - high

@@ -49,6 +49,7 @@ TOP_CASES = [
     "carrier_18k",
     "multipath",
     "two_beacons",
+    "full_scale",
 ]
 
 # Cases that run for tens of minutes, outside the regular run (make test-long)

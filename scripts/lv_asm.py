@@ -1045,6 +1045,22 @@ def make_job(rng, spread, n_present=8):
     return job, target
 
 
+def symmetric_job():
+    # Reference and channel 7 on x = 0, three pairs mirrored about it, target on x = 0
+    speed_q16 = 1500 * 65536
+    scale = (speed_q16 * 2 ** 25 + 192000) // 384000
+    metres = [(0, 0, -20), (256, 100, -22), (-256, 100, -22), (256, 250, -30), (-256, 250, -30),
+              (256, 380, -24), (-256, 380, -24), (0, 400, -26)]
+    coords = np.array(metres, dtype=np.int64) * 4096
+    target = np.array([0.0, 60.0, -25.0])
+    dist = np.linalg.norm(coords / 4096.0 - target, axis=1)
+    dt = [int(round((dist[c] - dist[0]) / 1500.0 * 192000 * 4096)) for c in range(8)]
+    rel = [[int(coords[c][k] - coords[0][k]) for k in range(3)] for c in range(SLOTS)]
+    dd = [(dt[c] * scale + 2 ** 31) >> 32 for c in range(SLOTS)]
+    job = {"count": 8, "rel": rel, "d": dd, "ref": [int(v) for v in coords[0]]}
+    return job, target
+
+
 def check(doc, seed, cases):
     # Fields 1 km across with 2 to 200 m of height spread; one fix in four uses 5 to 7 channels
     rng = np.random.default_rng(seed)
@@ -1069,6 +1085,19 @@ def check(doc, seed, cases):
                 print(f"check: FAIL spread {spread} m, fix {k}, {n_present} channels: "
                       f"error {err * 1000:.3f} mm, flags {flags}")
         print(f"check: spread {spread:5.1f} m done, worst error so far {worst * 1000:.3f} mm")
+    # Mirror-symmetric field, whose x terms cancel in Chan's first step
+    job, target = symmetric_job()
+    got = run_ops(doc, job)
+    pos = np.array([bits_f32(got[key]) for key in ("x", "y", "z")])
+    err = float(np.linalg.norm(pos - target))
+    flags = [key for key in ("singular", "diverged", "nonfinite") if got[key]]
+    if np.all(np.isfinite(pos)) and err <= 0.005 and not flags:
+        passed += 1
+        worst = max(worst, err)
+        print(f"check: symmetric field, error {err * 1000:.3f} mm")
+    else:
+        failed += 1
+        print(f"check: FAIL symmetric field: position {pos}, error {err * 1000:.3f} mm, flags {flags}")
     print(f"check: worst fix error {worst * 1000:.3f} mm against the float64 solve")
     print(f"{passed} passed, {failed} failed")
     return failed == 0
