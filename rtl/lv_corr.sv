@@ -38,21 +38,33 @@ module lv_corr #(
   // Arithmetic widths
   localparam int unsigned SPAN_W = CODE_LEN_W + 6;
   localparam int unsigned HALF_W = BB_W / 2;
-  localparam int unsigned PROD_W = BB_W + HALF_W + 1;
-  localparam int unsigned SUM_W = 2 * BB_W + 2;
+  localparam int unsigned SQUARE_W = 2 * HALF_W;
+  localparam int unsigned CROSS_SHIFT = HALF_W + 1;
+  localparam int unsigned CROSS_LO_W = SQUARE_W - CROSS_SHIFT;
+  localparam int unsigned POWER_LO_W = SQUARE_W + 2;
   localparam int unsigned TAP_ENERGY_W = 2 * BB_W;
+  localparam int unsigned POWER_HI_W = TAP_ENERGY_W - SQUARE_W;
   localparam int unsigned ENERGY_LO_W = ENERGY_W / 2;
   localparam int unsigned ENERGY_HI_W = ENERGY_W - ENERGY_LO_W;
   localparam int unsigned TAP_HI_W = TAP_ENERGY_W - ENERGY_LO_W;
+  localparam int unsigned TAG_INDEX_W = TAG_W - FRAC_W;
+  localparam int unsigned TAG_LO_W = TAG_INDEX_W / 2;
+  localparam int unsigned TAG_HI_W = TAG_INDEX_W - TAG_LO_W;
+  localparam int unsigned LANE_LO_W = ACC_W / 2;
+  localparam int unsigned LANE_HI_W = ACC_W - LANE_LO_W;
+  localparam int unsigned LATE_W = BB_W - LANE_LO_W;
+  localparam int unsigned LEN_LEVELS = $clog2(N_CODES);
+  localparam int unsigned LEN_LEAVES = 2 ** LEN_LEVELS;
 
   // Pipeline stages, in cycles after a read is issued
   localparam int unsigned ST_DATA = 2;
   localparam int unsigned ST_TAP = 3;
   localparam int unsigned ST_CHIP = 4;
-  localparam int unsigned ST_LO = 5;
-  localparam int unsigned ST_HI = 6;
+  localparam int unsigned ST_LO = 6;
+  localparam int unsigned ST_HI = 7;
   localparam int unsigned ST_LANE = 7;
-  localparam int unsigned ST_DONE = 8;
+  localparam int unsigned ST_LANE_HI = 8;
+  localparam int unsigned ST_DONE = 9;
   localparam int unsigned LANE_DELAY = ST_LANE - ST_TAP;
 
   // The tail registers hold a channel-sample until its capture, ST_DONE cycles after its last read
@@ -146,6 +158,7 @@ module lv_corr #(
   logic [N_CODES-1:0] len_zero_q;
   logic [N_CODES-1:0][SPAN_W-1:0] span_q;
   logic [N_CODES-1:0][CODE_LEN_W+1:0] code_last_q;
+  logic [CODE_LEN_W-1:0] len_tree[LEN_LEVELS+1][LEN_LEAVES];
   logic [CODE_LEN_W-1:0] len_max;
   logic [CODE_LEN_W-1:0] len_max_q;
   logic [TAP_W-1:0] taps_q;
@@ -162,13 +175,19 @@ module lv_corr #(
     end
   end
 
-  // Find the longest code
+  // Find the longest code by pairs
   always_comb begin
-    len_max = '0;
-    for (int c = 0; c < N_CODES; c++) begin
-      if (len_q[c] > len_max) len_max = len_q[c];
+    len_tree = '{default: '0};
+    for (int c = 0; c < N_CODES; c++) len_tree[0][c] = len_q[c];
+    for (int l = 0; l < LEN_LEVELS; l++) begin
+      for (int n = 0; n < (LEN_LEAVES >> (l + 1)); n++) begin
+        len_tree[l+1][n] = (len_tree[l][2*n] > len_tree[l][2*n+1]) ?
+            len_tree[l][2*n] : len_tree[l][2*n+1];
+      end
     end
   end
+
+  assign len_max = len_tree[LEN_LEVELS][0];
 
   // Register lengths, tag spans and the read count
   always_ff @(posedge clk) begin
@@ -336,11 +355,14 @@ module lv_corr #(
   logic [LINE_W-1:0] tap_q;
   logic signed [BB_W-1:0] tap_i;
   logic signed [BB_W-1:0] tap_q_part;
-  logic signed [PROD_W-1:0] prod_q[4];
-  // verilator lint_off UNUSEDSIGNAL
-  // The top bits of the tap sum hold only its sign, which is never set.
-  logic signed [SUM_W-1:0] tap_sum;
-  // verilator lint_on UNUSEDSIGNAL
+  logic [SQUARE_W-1:0] square_hi_i;
+  logic [SQUARE_W-1:0] square_lo_i;
+  logic signed [SQUARE_W-1:0] cross_i;
+  logic [SQUARE_W-1:0] square_hi_q;
+  logic [SQUARE_W-1:0] square_lo_q;
+  logic signed [SQUARE_W-1:0] cross_q;
+  logic [POWER_LO_W-1:0] power_lo;
+  logic [POWER_HI_W-1:0] power_hi;
   logic [TAP_ENERGY_W-1:0] tap_energy_q;
   logic [ENERGY_LO_W-1:0] energy_lo;
   logic [TAP_HI_W-1:0] energy_hi_in;
@@ -351,9 +373,19 @@ module lv_corr #(
   logic [N_CODES-1:0][ENERGY_LO_W-1:0] code_energy_lo;
   logic [N_CODES-1:0][ENERGY_HI_W-1:0] code_energy_hi;
 
-  function automatic logic signed [PROD_W-1:0] part_product(input logic signed [BB_W-1:0] x,
-                                                            input logic signed [HALF_W:0] y);
-    return PROD_W'(x) * PROD_W'(y);
+  function automatic logic [SQUARE_W-1:0] square_high(input logic signed [HALF_W-1:0] high);
+    return SQUARE_W'(high * high);
+  endfunction
+
+  function automatic logic [SQUARE_W-1:0] square_low(input logic [HALF_W-1:0] low);
+    return SQUARE_W'(low * low);
+  endfunction
+
+  function automatic logic signed [SQUARE_W-1:0] cross_product(input logic signed [HALF_W-1:0] high,
+                                                               input logic [HALF_W-1:0] low);
+    logic signed [HALF_W:0] low_signed;
+    low_signed = {1'b0, low};
+    return SQUARE_W'(high * low_signed);
   endfunction
 
   // Select the channel's word, zero where the line holds no sample yet
@@ -365,19 +397,28 @@ module lv_corr #(
   assign tap_i = tap_q[LINE_W-1-:BB_W];
   assign tap_q_part = tap_q[BB_W-1:0];
 
-  // Square each part as two 24x13 products
+  // Square each part as h^2, h*l and l^2 of its halves
   always_ff @(posedge clk) begin
-    prod_q[0] <= part_product(tap_i, {tap_i[BB_W-1], tap_i[BB_W-1:HALF_W]});
-    prod_q[1] <= part_product(tap_i, {1'b0, tap_i[HALF_W-1:0]});
-    prod_q[2] <= part_product(tap_q_part, {tap_q_part[BB_W-1], tap_q_part[BB_W-1:HALF_W]});
-    prod_q[3] <= part_product(tap_q_part, {1'b0, tap_q_part[HALF_W-1:0]});
+    square_hi_i <= square_high(tap_i[BB_W-1:HALF_W]);
+    square_lo_i <= square_low(tap_i[HALF_W-1:0]);
+    cross_i <= cross_product(tap_i[BB_W-1:HALF_W], tap_i[HALF_W-1:0]);
+    square_hi_q <= square_high(tap_q_part[BB_W-1:HALF_W]);
+    square_lo_q <= square_low(tap_q_part[HALF_W-1:0]);
+    cross_q <= cross_product(tap_q_part[BB_W-1:HALF_W], tap_q_part[HALF_W-1:0]);
   end
 
-  assign tap_sum = (SUM_W'(prod_q[0]) <<< HALF_W) + SUM_W'(prod_q[1]) +
-      (SUM_W'(prod_q[2]) <<< HALF_W) + SUM_W'(prod_q[3]);
-
+  // Add the terms below and above bit 24 apart to keep the carry chains short
   always_ff @(posedge clk) begin
-    tap_energy_q <= tap_sum[TAP_ENERGY_W-1:0];
+    power_lo <= POWER_LO_W'(square_lo_i) + POWER_LO_W'(square_lo_q)
+        + POWER_LO_W'({cross_i[CROSS_LO_W-1:0], CROSS_SHIFT'(0)})
+        + POWER_LO_W'({cross_q[CROSS_LO_W-1:0], CROSS_SHIFT'(0)});
+    power_hi <= square_hi_i + square_hi_q + POWER_HI_W'(cross_i >>> CROSS_LO_W)
+        + POWER_HI_W'(cross_q >>> CROSS_LO_W);
+  end
+
+  // Join the halves
+  always_ff @(posedge clk) begin
+    tap_energy_q <= {power_hi, SQUARE_W'(0)} + TAP_ENERGY_W'(power_lo);
   end
 
   // Accumulate the low half, then the high half a cycle later
@@ -469,13 +510,25 @@ module lv_corr #(
   logic [LANE_DELAY-1:0][LINE_W-1:0] lane_tap_q;
   logic signed [BB_W-1:0] lane_i;
   logic signed [BB_W-1:0] lane_q;
-  logic signed [ACC_W-1:0] acc_i[N_CODES];
-  logic signed [ACC_W-1:0] acc_q[N_CODES];
-  logic signed [ACC_W-1:0] base_i[N_CODES];
-  logic signed [ACC_W-1:0] base_q[N_CODES];
-  logic signed [ACC_W-1:0] term_i[N_CODES];
-  logic signed [ACC_W-1:0] term_q[N_CODES];
-  logic [ACC_W-1:0] carry_in[N_CODES];
+  logic [LANE_LO_W-1:0] term_i_lo[N_CODES];
+  logic [LANE_LO_W-1:0] term_q_lo[N_CODES];
+  logic [LANE_LO_W-1:0] base_i_lo[N_CODES];
+  logic [LANE_LO_W-1:0] base_q_lo[N_CODES];
+  logic [N_CODES-1:0] carry_in;
+  logic [LANE_LO_W-1:0] acc_i_lo[N_CODES];
+  logic [LANE_LO_W-1:0] acc_q_lo[N_CODES];
+  logic [N_CODES-1:0] carry_i;
+  logic [N_CODES-1:0] carry_q;
+  logic signed [LATE_W-1:0] late_i;
+  logic signed [LATE_W-1:0] late_q;
+  logic [N_CODES-1:0] late_active;
+  logic [N_CODES-1:0] late_negate;
+  logic [LANE_HI_W-1:0] term_i_hi[N_CODES];
+  logic [LANE_HI_W-1:0] term_q_hi[N_CODES];
+  logic [LANE_HI_W-1:0] base_i_hi[N_CODES];
+  logic [LANE_HI_W-1:0] base_q_hi[N_CODES];
+  logic [LANE_HI_W-1:0] acc_i_hi[N_CODES];
+  logic [LANE_HI_W-1:0] acc_q_hi[N_CODES];
 
   // Delay taps to meet their chips
   always_ff @(posedge clk) begin
@@ -486,26 +539,58 @@ module lv_corr #(
   assign lane_i = lane_tap_q[LANE_DELAY-1][LINE_W-1-:BB_W];
   assign lane_q = lane_tap_q[LANE_DELAY-1][BB_W-1:0];
 
-  // Subtract as the inverted tap plus a carry-in, to keep one carry chain per lane
+  // Add the low halves, then the high halves with their carries a cycle later
+  // Subtract as the inverted tap plus a carry-in, to keep one carry chain per lane.
   always_comb begin
     for (int c = 0; c < N_CODES; c++) begin
-      term_i[c] = '0;
-      term_q[c] = '0;
+      term_i_lo[c] = '0;
+      term_q_lo[c] = '0;
       if (active_c[c]) begin
-        term_i[c] = negate_c[c] ? ~ACC_W'(lane_i) : ACC_W'(lane_i);
-        term_q[c] = negate_c[c] ? ~ACC_W'(lane_q) : ACC_W'(lane_q);
+        term_i_lo[c] = negate_c[c] ? ~lane_i[LANE_LO_W-1:0] : lane_i[LANE_LO_W-1:0];
+        term_q_lo[c] = negate_c[c] ? ~lane_q[LANE_LO_W-1:0] : lane_q[LANE_LO_W-1:0];
       end
-      carry_in[c] = ACC_W'(active_c[c] && negate_c[c]);
-      base_i[c]   = mark[ST_LANE].first ? '0 : acc_i[c];
-      base_q[c]   = mark[ST_LANE].first ? '0 : acc_q[c];
+      carry_in[c]  = active_c[c] && negate_c[c];
+      base_i_lo[c] = mark[ST_LANE].first ? '0 : acc_i_lo[c];
+      base_q_lo[c] = mark[ST_LANE].first ? '0 : acc_q_lo[c];
     end
   end
 
   always_ff @(posedge clk) begin
     if (mark[ST_LANE].valid) begin
       for (int c = 0; c < N_CODES; c++) begin
-        acc_i[c] <= base_i[c] + term_i[c] + carry_in[c];
-        acc_q[c] <= base_q[c] + term_q[c] + carry_in[c];
+        {carry_i[c], acc_i_lo[c]} <= {1'b0, base_i_lo[c]} + {1'b0, term_i_lo[c]}
+            + (LANE_LO_W + 1)'(carry_in[c]);
+        {carry_q[c], acc_q_lo[c]} <= {1'b0, base_q_lo[c]} + {1'b0, term_q_lo[c]}
+            + (LANE_LO_W + 1)'(carry_in[c]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    late_i <= lane_i[BB_W-1:LANE_LO_W];
+    late_q <= lane_q[BB_W-1:LANE_LO_W];
+    late_active <= active_c;
+    late_negate <= negate_c;
+  end
+
+  always_comb begin
+    for (int c = 0; c < N_CODES; c++) begin
+      term_i_hi[c] = '0;
+      term_q_hi[c] = '0;
+      if (late_active[c]) begin
+        term_i_hi[c] = late_negate[c] ? ~LANE_HI_W'(late_i) : LANE_HI_W'(late_i);
+        term_q_hi[c] = late_negate[c] ? ~LANE_HI_W'(late_q) : LANE_HI_W'(late_q);
+      end
+      base_i_hi[c] = mark[ST_LANE_HI].first ? '0 : acc_i_hi[c];
+      base_q_hi[c] = mark[ST_LANE_HI].first ? '0 : acc_q_hi[c];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mark[ST_LANE_HI].valid) begin
+      for (int c = 0; c < N_CODES; c++) begin
+        acc_i_hi[c] <= base_i_hi[c] + term_i_hi[c] + LANE_HI_W'(carry_i[c]);
+        acc_q_hi[c] <= base_q_hi[c] + term_q_hi[c] + LANE_HI_W'(carry_q[c]);
       end
     end
   end
@@ -518,6 +603,10 @@ module lv_corr #(
   logic out_last;
   sample_meta_t out_meta;
   result_t results[N_CODES];
+  logic [N_CODES-1:0][TAG_INDEX_W-1:0] span_index;
+  logic [N_CODES-1:0][TAG_LO_W:0] tag_lo_q;
+  logic [N_CODES-1:0] span_sign_q;
+  logic [N_CODES-1:0][TAG_HI_W-1:0] tag_hi_q;
 
   assign done = mark[ST_DONE].valid && mark[ST_DONE].last;
   assign out_empty = !out_valid;
@@ -542,15 +631,33 @@ module lv_corr #(
     end
   end
 
+  // Take each code's span off the tail tag, low half first
+  // The tail tag settles the cycle after the last read, and the difference two
+  // cycles later, well before the capture.
+  always_comb begin
+    for (int c = 0; c < N_CODES; c++) begin
+      span_index[c] = TAG_INDEX_W'(signed'(span_q[c]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < N_CODES; c++) begin
+      tag_lo_q[c] <= {1'b0, tail_tag[FRAC_W+:TAG_LO_W]} - {1'b0, span_index[c][TAG_LO_W-1:0]};
+      span_sign_q[c] <= span_index[c][TAG_INDEX_W-1];
+      tag_hi_q[c] <= tail_tag[TAG_W-1-:TAG_HI_W] - {TAG_HI_W{span_sign_q[c]}}
+          - TAG_HI_W'(tag_lo_q[c][TAG_LO_W]);
+    end
+  end
+
   // Load every code's result, then shift one out per beat
   always_ff @(posedge clk) begin
     if (capture) begin
       out_meta <= tail_meta;
       for (int c = 0; c < N_CODES; c++) begin
-        results[c].ci <= acc_i[c];
-        results[c].cq <= acc_q[c];
+        results[c].ci <= {acc_i_hi[c], acc_i_lo[c]};
+        results[c].cq <= {acc_q_hi[c], acc_q_lo[c]};
         results[c].energy <= len_zero_q[c] ? '0 : {code_energy_hi[c], code_energy_lo[c]};
-        results[c].tag <= tail_tag - (TAG_W'(signed'(span_q[c])) << FRAC_W);
+        results[c].tag <= {tag_hi_q[c], tag_lo_q[c][TAG_LO_W-1:0], tail_tag[FRAC_W-1:0]};
       end
     end else if (out_valid && out_ready) begin
       for (int c = 0; c + 1 < N_CODES; c++) results[c] <= results[c+1];

@@ -32,16 +32,32 @@ module lv_ddc #(
 
   // Oscillator and mixer widths
   localparam int unsigned HALF_W = NCO_W / 2;
+  localparam int unsigned NCO_SPLIT = HALF_W / 2;
+  localparam int unsigned FOLD_W = HALF_W + 1;
   localparam int unsigned PHASE_W = SINE_ADDR_W + 2;
+  localparam int unsigned SEGMENTS = 4;
+  localparam int unsigned SEGMENT_SEL_W = $clog2(SEGMENTS);
+  localparam int unsigned SEGMENT_ADDR_W = SINE_ADDR_W - SEGMENT_SEL_W;
   localparam int unsigned SPLIT = 12;
+  localparam int unsigned HALF_PART_W = SAMPLE_W - SPLIT + 1;
+  localparam int unsigned TRIG_SPLIT = TRIG_W / 2;
+  localparam int unsigned TRIG_PART_W = TRIG_W - TRIG_SPLIT + 1;
+  localparam int unsigned MIX_PIECE_W = HALF_PART_W + TRIG_PART_W;
   localparam int unsigned MIX_PART_W = SAMPLE_W - SPLIT + TRIG_W + 1;
   localparam int unsigned MIX_SUM_W = SAMPLE_W + TRIG_W + 1;
   localparam int unsigned MIX_SHIFT = TRIG_W - 1;
 
   // Filter widths
+  localparam int unsigned COEF_SPLIT = COEF_W / 2;
+  localparam int unsigned COEF_PART_W = COEF_W - COEF_SPLIT + 1;
+  localparam int unsigned TAP_PIECE_W = HALF_PART_W + COEF_PART_W;
   localparam int unsigned TAP_PART_W = SAMPLE_W - SPLIT + COEF_W + 1;
   localparam int unsigned ACC_PART_W = TAP_PART_W + TAP_W + 1;
+  localparam int unsigned ACC_LO_W = ACC_PART_W / 2;
+  localparam int unsigned ACC_HI_W = ACC_PART_W - ACC_LO_W;
   localparam int unsigned FIR_W = ACC_PART_W + SPLIT + 1;
+  localparam int unsigned JOIN_LO_W = ACC_LO_W + SPLIT;
+  localparam int unsigned JOIN_HI_W = FIR_W - JOIN_LO_W;
   localparam int unsigned OUT_FIFO_DEPTH = 2;
   localparam int unsigned LEVEL_W = $clog2(OUT_FIFO_DEPTH + 1);
   localparam int unsigned GROUP_DELAY_SAMPLES = (DDC_TAPS - 1) / 2;
@@ -50,12 +66,35 @@ module lv_ddc #(
   localparam logic signed [BB_W-1:0] BB_MAX = {1'b0, {(BB_W - 1) {1'b1}}};
   localparam logic signed [BB_W-1:0] BB_MIN = {1'b1, {(BB_W - 1) {1'b0}}};
 
+  // Filter products, one per sample half of I and Q
+  localparam int unsigned PARTS = 4;
+  localparam int unsigned PART_I_HIGH = 0;
+  localparam int unsigned PART_I_LOW = 1;
+  localparam int unsigned PART_Q_HIGH = 2;
+  localparam int unsigned PART_Q_LOW = 3;
+
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic signed [TRIG_W-1:0] trig_t;
+  typedef logic signed [HALF_PART_W-1:0] half_t;
+  typedef logic signed [TRIG_PART_W-1:0] trig_part_t;
+  typedef logic signed [COEF_PART_W-1:0] coef_part_t;
+  typedef logic signed [MIX_PIECE_W-1:0] mix_piece_t;
+  typedef logic signed [TAP_PIECE_W-1:0] tap_piece_t;
   typedef logic signed [MIX_PART_W-1:0] mix_part_t;
   typedef logic signed [TAP_PART_W-1:0] tap_part_t;
   typedef logic signed [ACC_PART_W-1:0] acc_part_t;
   typedef logic signed [FIR_W-1:0] fir_t;
+
+  // Products of one half by the upper and lower halves of the other factor
+  typedef struct packed {
+    mix_piece_t upper;
+    mix_piece_t lower;
+  } mix_pair_t;
+
+  typedef struct packed {
+    tap_piece_t upper;
+    tap_piece_t lower;
+  } tap_pair_t;
 
   typedef struct packed {
     logic [CH_W-1:0] ch;
@@ -91,27 +130,61 @@ module lv_ddc #(
   logic nco_valid;
   logic [POS_W-1:0] nco_pos;
   sample_t nco_sample;
-  logic [HALF_W-1:0] nco_low;
+  (* keep *) logic [HALF_W-1:0] low_fword;
+  (* keep *) logic [NCO_W-1:0] cross_fword;
+  logic [HALF_W-1:0] nco_low_ll;
+  logic [HALF_W-1:0] nco_low_lh;
+  logic [HALF_W-1:0] nco_low_hl;
+  logic [HALF_W-1:0] nco_low_hh;
   logic [HALF_W-1:0] nco_cross_a;
   logic [HALF_W-1:0] nco_cross_b;
+
+  logic fold_valid;
+  logic [POS_W-1:0] fold_pos;
+  sample_t fold_sample;
+  logic [FOLD_W-1:0] fold_mid;
+  logic [HALF_W-1:0] fold_top;
 
   logic phase_valid;
   logic [POS_W-1:0] phase_pos;
   sample_t phase_sample;
-  logic [PHASE_W-1:0] phase;
   logic [HALF_W-1:0] phase_high;
+  logic [PHASE_W-1:0] phase;
+  logic [1:0] quadrant;
+  logic [SINE_ADDR_W-1:0] entry;
+  logic [1:0] phase_quadrant;
+  logic [SINE_ADDR_W-1:0] sin_entry;
+  logic [SINE_ADDR_W-1:0] cos_entry;
+
+  logic table_valid;
+  logic [POS_W-1:0] table_pos;
+  sample_t table_sample;
+  logic [1:0] table_quadrant;
+  logic [SEGMENT_SEL_W-1:0] sin_select;
+  logic [SEGMENT_SEL_W-1:0] cos_select;
+  logic [SINE_MAG_W-1:0] sin_segment[SEGMENTS];
+  logic [SINE_MAG_W-1:0] cos_segment[SEGMENTS];
+  logic [SINE_MAG_W-1:0] sin_mag;
+  logic [SINE_MAG_W-1:0] cos_mag;
 
   logic trig_valid;
   logic [POS_W-1:0] trig_pos;
   sample_t trig_sample;
   trig_t trig_cos;
   trig_t trig_nsin;
-  logic [1:0] quadrant;
-  logic [SINE_ADDR_W-1:0] entry;
-  logic [SINE_MAG_W-1:0] sin_mag;
-  logic [SINE_MAG_W-1:0] cos_mag;
-  logic signed [SAMPLE_W-SPLIT-1:0] trig_high;
-  logic signed [SPLIT:0] trig_low;
+  half_t trig_high;
+  half_t trig_low;
+  trig_part_t cos_upper;
+  trig_part_t cos_lower;
+  trig_part_t nsin_upper;
+  trig_part_t nsin_lower;
+
+  logic pair_valid;
+  logic [POS_W-1:0] pair_pos;
+  mix_pair_t pair_i_high;
+  mix_pair_t pair_i_low;
+  mix_pair_t pair_q_high;
+  mix_pair_t pair_q_low;
 
   logic prod_valid;
   logic [POS_W-1:0] prod_pos;
@@ -169,29 +242,44 @@ module lv_ddc #(
   logic tap_last;
   sample_t tap_i;
   sample_t tap_q;
-  logic signed [COEF_W-1:0] tap_coef;
-  logic signed [SAMPLE_W-SPLIT-1:0] tap_i_high;
-  logic signed [SPLIT:0] tap_i_low;
-  logic signed [SAMPLE_W-SPLIT-1:0] tap_q_high;
-  logic signed [SPLIT:0] tap_q_low;
+  (* keep *) logic signed [COEF_W-1:0] tap_coef[PARTS];
+  half_t tap_half[PARTS];
+  coef_part_t coef_upper[PARTS];
+  coef_part_t coef_lower[PARTS];
+
+  logic piece_valid;
+  logic piece_first;
+  logic piece_last;
+  tap_pair_t piece[PARTS];
 
   logic mac_valid;
   logic mac_first;
   logic mac_last;
-  tap_part_t mac_i_high;
-  tap_part_t mac_i_low;
-  tap_part_t mac_q_high;
-  tap_part_t mac_q_low;
+  tap_part_t mac[PARTS];
 
-  logic acc_done;
-  acc_part_t acc_i_high;
-  acc_part_t acc_i_low;
-  acc_part_t acc_q_high;
-  acc_part_t acc_q_low;
-  logic [DDC_SHIFT_W-1:0] acc_shift;
   acc_part_t round_const;
+  acc_part_t acc_init[PARTS];
+  logic [ACC_LO_W-1:0] acc_lo[PARTS];
+  logic [PARTS-1:0] acc_carry;
+  logic [ACC_HI_W-1:0] acc_hi_in[PARTS];
 
-  // Scale and saturate
+  logic high_valid;
+  logic high_first;
+  logic high_last;
+  logic [ACC_HI_W-1:0] acc_hi[PARTS];
+  logic [ACC_LO_W-1:0] acc_lo_late[PARTS];
+  acc_part_t acc_total[PARTS];
+  logic [DDC_SHIFT_W-1:0] acc_shift;
+  logic acc_done;
+
+  // Join, scale and saturate
+  logic join_valid;
+  logic [JOIN_LO_W:0] join_lo_i;
+  logic [JOIN_LO_W:0] join_lo_q;
+  logic [JOIN_HI_W-1:0] join_hi_i;
+  logic [JOIN_HI_W-1:0] join_hi_q;
+  logic [DDC_SHIFT_W-1:0] join_shift;
+
   logic sum_valid;
   fir_t sum_fir_i;
   fir_t sum_fir_q;
@@ -272,7 +360,22 @@ module lv_ddc #(
     end
   end
 
+  // Copy the frequency word next to its multipliers
+  // Two copies halve the fan-out of each bit, and keep stops synthesis from
+  // merging them. The word is static while frames flow.
+  always_ff @(posedge clk) begin
+    low_fword   <= cfg.nco_fword[HALF_W-1:0];
+    cross_fword <= cfg.nco_fword;
+  end
+
   // Multiply index by frequency word
+  // Only the upper half of the low product is kept, and it needs every carry of
+  // that product. It is formed from four 8x8 products to keep each stage short.
+  function automatic logic [HALF_W-1:0] byte_product(input logic [NCO_SPLIT-1:0] a,
+                                                     input logic [NCO_SPLIT-1:0] b);
+    return HALF_W'(a * b);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       nco_valid <= 1'b0;
@@ -284,67 +387,144 @@ module lv_ddc #(
   always_ff @(posedge clk) begin
     nco_pos <= in_pos;
     nco_sample <= in_sample;
-    nco_low <= HALF_W'((NCO_W'(in_count[HALF_W-1:0]) * NCO_W'(cfg.nco_fword[HALF_W-1:0])) >> HALF_W);
-    nco_cross_a <= HALF_W'(in_count[HALF_W-1:0] * cfg.nco_fword[NCO_W-1:HALF_W]);
-    nco_cross_b <= HALF_W'(in_count[NCO_W-1:HALF_W] * cfg.nco_fword[HALF_W-1:0]);
+    nco_low_ll <= byte_product(in_count[NCO_SPLIT-1:0], low_fword[NCO_SPLIT-1:0]);
+    nco_low_lh <= byte_product(in_count[NCO_SPLIT-1:0], low_fword[HALF_W-1:NCO_SPLIT]);
+    nco_low_hl <= byte_product(in_count[HALF_W-1:NCO_SPLIT], low_fword[NCO_SPLIT-1:0]);
+    nco_low_hh <= byte_product(in_count[HALF_W-1:NCO_SPLIT], low_fword[HALF_W-1:NCO_SPLIT]);
+    nco_cross_a <= HALF_W'(in_count[HALF_W-1:0] * cross_fword[NCO_W-1:HALF_W]);
+    nco_cross_b <= HALF_W'(in_count[NCO_W-1:HALF_W] * cross_fword[HALF_W-1:0]);
+  end
+
+  // Fold the byte products
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fold_valid <= 1'b0;
+    end else begin
+      fold_valid <= nco_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fold_pos <= nco_pos;
+    fold_sample <= nco_sample;
+    fold_mid <= FOLD_W'(nco_low_lh) + FOLD_W'(nco_low_hl) + FOLD_W'(nco_low_ll >> NCO_SPLIT);
+    fold_top <= nco_low_hh + nco_cross_a + nco_cross_b;
   end
 
   // Add partial phases
-  assign phase_high = nco_low + nco_cross_a + nco_cross_b;
+  assign phase_high = fold_top + HALF_W'(fold_mid >> NCO_SPLIT);
+  assign phase = PHASE_W'(phase_high >> (HALF_W - PHASE_W));
+  assign quadrant = phase[PHASE_W-1-:2];
+  assign entry = phase[SINE_ADDR_W-1:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phase_valid <= 1'b0;
     end else begin
-      phase_valid <= nco_valid;
+      phase_valid <= fold_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    phase_pos <= nco_pos;
-    phase_sample <= nco_sample;
-    phase <= PHASE_W'(phase_high >> (HALF_W - PHASE_W));
+    phase_pos <= fold_pos;
+    phase_sample <= fold_sample;
+    phase_quadrant <= quadrant;
+    sin_entry <= quadrant[0] ? ~entry : entry;
+    cos_entry <= quadrant[0] ? entry : ~entry;
   end
 
-  // Look up sine and cosine
-  assign quadrant = phase[PHASE_W-1-:2];
-  assign entry = phase[SINE_ADDR_W-1:0];
-  assign sin_mag = quarter_sine(quadrant[0] ? ~entry : entry);
-  assign cos_mag = quarter_sine(quadrant[0] ? entry : ~entry);
+  // Look up sine and cosine in four segments
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_valid <= 1'b0;
+    end else begin
+      table_valid <= phase_valid;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    table_pos <= phase_pos;
+    table_sample <= phase_sample;
+    table_quadrant <= phase_quadrant;
+    sin_select <= sin_entry[SINE_ADDR_W-1-:SEGMENT_SEL_W];
+    cos_select <= cos_entry[SINE_ADDR_W-1-:SEGMENT_SEL_W];
+    for (int k = 0; k < SEGMENTS; k++) begin
+      sin_segment[k] <= quarter_sine({SEGMENT_SEL_W'(k), sin_entry[SEGMENT_ADDR_W-1:0]});
+      cos_segment[k] <= quarter_sine({SEGMENT_SEL_W'(k), cos_entry[SEGMENT_ADDR_W-1:0]});
+    end
+  end
+
+  assign sin_mag = sin_segment[sin_select];
+  assign cos_mag = cos_segment[cos_select];
+
+  // Sign by quadrant
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       trig_valid <= 1'b0;
     end else begin
-      trig_valid <= phase_valid;
+      trig_valid <= table_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    trig_pos <= phase_pos;
-    trig_sample <= phase_sample;
-    trig_cos <= (quadrant[1] ^ quadrant[0]) ? -trig_t'(cos_mag) : trig_t'(cos_mag);
-    trig_nsin <= quadrant[1] ? trig_t'(sin_mag) : -trig_t'(sin_mag);
+    trig_pos <= table_pos;
+    trig_sample <= table_sample;
+    trig_cos <= (table_quadrant[1] ^ table_quadrant[0]) ? -trig_t'(cos_mag) : trig_t'(cos_mag);
+    trig_nsin <= table_quadrant[1] ? trig_t'(sin_mag) : -trig_t'(sin_mag);
   end
 
+  // Split sample and oscillator into halves
+  assign trig_high  = {trig_sample[SAMPLE_W-1], trig_sample[SAMPLE_W-1:SPLIT]};
+  assign trig_low   = {1'b0, trig_sample[SPLIT-1:0]};
+  assign cos_upper  = {trig_cos[TRIG_W-1], trig_cos[TRIG_W-1:TRIG_SPLIT]};
+  assign cos_lower  = {1'b0, trig_cos[TRIG_SPLIT-1:0]};
+  assign nsin_upper = {trig_nsin[TRIG_W-1], trig_nsin[TRIG_W-1:TRIG_SPLIT]};
+  assign nsin_lower = {1'b0, trig_nsin[TRIG_SPLIT-1:0]};
+
   // Form mixer partial products
-  assign trig_high = trig_sample[SAMPLE_W-1:SPLIT];
-  assign trig_low  = {1'b0, trig_sample[SPLIT-1:0]};
+  function automatic mix_pair_t mix_pair(input half_t half, input trig_part_t upper,
+                                         input trig_part_t lower);
+    mix_pair_t pair;
+    pair.upper = MIX_PIECE_W'(half * upper);
+    pair.lower = MIX_PIECE_W'(half * lower);
+    return pair;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_valid <= 1'b0;
+    end else begin
+      pair_valid <= trig_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pair_pos <= trig_pos;
+    pair_i_high <= mix_pair(trig_high, cos_upper, cos_lower);
+    pair_i_low <= mix_pair(trig_low, cos_upper, cos_lower);
+    pair_q_high <= mix_pair(trig_high, nsin_upper, nsin_lower);
+    pair_q_low <= mix_pair(trig_low, nsin_upper, nsin_lower);
+  end
+
+  // Join partial products of each sample half
+  function automatic mix_part_t mix_join(input mix_pair_t pair);
+    return (MIX_PART_W'(pair.upper) <<< TRIG_SPLIT) + MIX_PART_W'(pair.lower);
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prod_valid <= 1'b0;
     end else begin
-      prod_valid <= trig_valid;
+      prod_valid <= pair_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    prod_pos <= trig_pos;
-    prod_i_high <= MIX_PART_W'(trig_high) * MIX_PART_W'(trig_cos);
-    prod_i_low <= MIX_PART_W'(trig_low) * MIX_PART_W'(trig_cos);
-    prod_q_high <= MIX_PART_W'(trig_high) * MIX_PART_W'(trig_nsin);
-    prod_q_low <= MIX_PART_W'(trig_low) * MIX_PART_W'(trig_nsin);
+    prod_pos <= pair_pos;
+    prod_i_high <= mix_join(pair_i_high);
+    prod_i_low <= mix_join(pair_i_low);
+    prod_q_high <= mix_join(pair_q_high);
+    prod_q_low <= mix_join(pair_q_low);
   end
 
   // Sum and round mixer outputs
@@ -496,75 +676,160 @@ module lv_ddc #(
     end
   end
 
-  // Taps not yet written since reset are skipped and read as zero.
+  // Taps not yet written since reset are skipped and read as zero. Every
+  // product gets its own coefficient register to cut the fan-out, and keep
+  // stops synthesis from merging the copies.
   always_ff @(posedge clk) begin
     tap_i <= rd_keep[1] ? rd_word[SAMPLE_W+:SAMPLE_W] : '0;
     tap_q <= rd_keep[1] ? rd_word[SAMPLE_W-1:0] : '0;
-    tap_coef <= ddc_coef(rd_tap[1]);
+    for (int p = 0; p < PARTS; p++) begin
+      tap_coef[p] <= ddc_coef(rd_tap[1]);
+    end
+  end
+
+  // Split taps and coefficients into halves
+  assign tap_half[PART_I_HIGH] = {tap_i[SAMPLE_W-1], tap_i[SAMPLE_W-1:SPLIT]};
+  assign tap_half[PART_I_LOW]  = {1'b0, tap_i[SPLIT-1:0]};
+  assign tap_half[PART_Q_HIGH] = {tap_q[SAMPLE_W-1], tap_q[SAMPLE_W-1:SPLIT]};
+  assign tap_half[PART_Q_LOW]  = {1'b0, tap_q[SPLIT-1:0]};
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      coef_upper[p] = {tap_coef[p][COEF_W-1], tap_coef[p][COEF_W-1:COEF_SPLIT]};
+      coef_lower[p] = {1'b0, tap_coef[p][COEF_SPLIT-1:0]};
+    end
   end
 
   // Form filter partial products
-  assign tap_i_high = tap_i[SAMPLE_W-1:SPLIT];
-  assign tap_i_low  = {1'b0, tap_i[SPLIT-1:0]};
-  assign tap_q_high = tap_q[SAMPLE_W-1:SPLIT];
-  assign tap_q_low  = {1'b0, tap_q[SPLIT-1:0]};
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      piece_valid <= 1'b0;
+      piece_first <= 1'b0;
+      piece_last  <= 1'b0;
+    end else begin
+      piece_valid <= tap_valid;
+      piece_first <= tap_first;
+      piece_last  <= tap_last;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PARTS; p++) begin
+      piece[p].upper <= TAP_PIECE_W'(tap_half[p] * coef_upper[p]);
+      piece[p].lower <= TAP_PIECE_W'(tap_half[p] * coef_lower[p]);
+    end
+  end
+
+  // Join partial products of each tap half
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mac_valid <= 1'b0;
       mac_first <= 1'b0;
       mac_last  <= 1'b0;
     end else begin
-      mac_valid <= tap_valid;
-      mac_first <= tap_first;
-      mac_last  <= tap_last;
+      mac_valid <= piece_valid;
+      mac_first <= piece_first;
+      mac_last  <= piece_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    mac_i_high <= TAP_PART_W'(tap_i_high) * TAP_PART_W'(tap_coef);
-    mac_i_low  <= TAP_PART_W'(tap_i_low) * TAP_PART_W'(tap_coef);
-    mac_q_high <= TAP_PART_W'(tap_q_high) * TAP_PART_W'(tap_coef);
-    mac_q_low  <= TAP_PART_W'(tap_q_low) * TAP_PART_W'(tap_coef);
+    for (int p = 0; p < PARTS; p++) begin
+      mac[p] <= (TAP_PART_W'(piece[p].upper) <<< COEF_SPLIT) + TAP_PART_W'(piece[p].lower);
+    end
   end
 
-  // Accumulate
-  // The rounding constant of the output shift is added with the first tap.
+  // Accumulate low halves
+  // The rounding constant of the output shift is added with the first tap of
+  // the low parts. Each low half passes its carry to the high half a cycle later.
   assign round_const = (read_shift == '0) ? '0 : ACC_PART_W'(1) << (read_shift - 1'b1);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      acc_done <= 1'b0;
-    end else begin
-      acc_done <= mac_valid && mac_last;
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      acc_init[p] = (p == PART_I_LOW || p == PART_Q_LOW) ? round_const : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (mac_valid) begin
-      acc_i_high <= (mac_first ? '0 : acc_i_high) + ACC_PART_W'(mac_i_high);
-      acc_i_low  <= (mac_first ? round_const : acc_i_low) + ACC_PART_W'(mac_i_low);
-      acc_q_high <= (mac_first ? '0 : acc_q_high) + ACC_PART_W'(mac_q_high);
-      acc_q_low  <= (mac_first ? round_const : acc_q_low) + ACC_PART_W'(mac_q_low);
+      for (int p = 0; p < PARTS; p++) begin
+        {acc_carry[p], acc_lo[p]} <= {1'b0, mac_first ? acc_init[p][ACC_LO_W-1:0] : acc_lo[p]}
+            + {1'b0, mac[p][ACC_LO_W-1:0]};
+        acc_hi_in[p] <= ACC_HI_W'(mac[p] >>> ACC_LO_W);
+      end
     end
-    if (mac_valid && mac_first) begin
+  end
+
+  // Accumulate high halves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      high_valid <= 1'b0;
+      high_first <= 1'b0;
+      high_last  <= 1'b0;
+      acc_done   <= 1'b0;
+    end else begin
+      high_valid <= mac_valid;
+      high_first <= mac_first;
+      high_last  <= mac_last;
+      acc_done   <= high_valid && high_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (high_valid) begin
+      for (int p = 0; p < PARTS; p++) begin
+        acc_hi[p] <= (high_first ? acc_init[p][ACC_PART_W-1:ACC_LO_W] : acc_hi[p]) + acc_hi_in[p]
+            + ACC_HI_W'(acc_carry[p]);
+        acc_lo_late[p] <= acc_lo[p];
+      end
+    end
+    if (high_valid && high_first) begin
       acc_shift <= read_shift;
     end
   end
 
-  // Join partial sums
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      acc_total[p] = {acc_hi[p], acc_lo_late[p]};
+    end
+  end
+
+  // Join partial sums, the low word a cycle ahead of the high word
+  function automatic logic [JOIN_LO_W:0] join_low(input logic [ACC_LO_W-1:0] high,
+                                                  input logic [JOIN_LO_W-1:0] low);
+    return {1'b0, high, SPLIT'(0)} + {1'b0, low};
+  endfunction
+
+  function automatic logic [JOIN_HI_W-1:0] join_high(input acc_part_t high, input acc_part_t low);
+    return JOIN_HI_W'(high >>> ACC_LO_W) + JOIN_HI_W'(low >>> JOIN_LO_W);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sum_valid <= 1'b0;
+      join_valid <= 1'b0;
+      sum_valid  <= 1'b0;
     end else begin
-      sum_valid <= acc_done;
+      join_valid <= acc_done;
+      sum_valid  <= join_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    sum_fir_i <= (FIR_W'(acc_i_high) <<< SPLIT) + FIR_W'(acc_i_low);
-    sum_fir_q <= (FIR_W'(acc_q_high) <<< SPLIT) + FIR_W'(acc_q_low);
-    sum_shift <= acc_shift;
+    join_lo_i <= join_low(
+        acc_total[PART_I_HIGH][ACC_LO_W-1:0], acc_total[PART_I_LOW][JOIN_LO_W-1:0]
+    );
+    join_lo_q <= join_low(
+        acc_total[PART_Q_HIGH][ACC_LO_W-1:0], acc_total[PART_Q_LOW][JOIN_LO_W-1:0]
+    );
+    join_hi_i <= join_high(acc_total[PART_I_HIGH], acc_total[PART_I_LOW]);
+    join_hi_q <= join_high(acc_total[PART_Q_HIGH], acc_total[PART_Q_LOW]);
+    join_shift <= acc_shift;
+  end
+
+  always_ff @(posedge clk) begin
+    sum_fir_i <= {join_hi_i + JOIN_HI_W'(join_lo_i[JOIN_LO_W]), join_lo_i[JOIN_LO_W-1:0]};
+    sum_fir_q <= {join_hi_q + JOIN_HI_W'(join_lo_q[JOIN_LO_W]), join_lo_q[JOIN_LO_W-1:0]};
+    sum_shift <= join_shift;
   end
 
   // Shift by DDC_SHIFT
