@@ -13,32 +13,44 @@ module lv_detect_power (
   import lv_detect_pkg::*;
 
   localparam int unsigned LIMB_W = 12;
+  localparam int unsigned LIMBS = 3;
+  localparam int unsigned HALF_W = LIMB_W / 2;
+  localparam int unsigned HALF_PROD_W = LIMB_W + HALF_W;
   localparam int unsigned PROD_W = 2 * LIMB_W;
   localparam int unsigned PARTS = 2;
+  localparam int unsigned PRODUCTS = 6;
   localparam int unsigned TERMS = 4 * PARTS;
-  localparam int unsigned LOW_W = POWER_W / 2;
-  localparam int unsigned HIGH_W = POWER_W - LOW_W;
-  localparam int unsigned LOW_SUM_W = LOW_W + $clog2(TERMS);
+  localparam int unsigned CHUNK_W = 24;
+  localparam int unsigned CHUNKS = (POWER_W + CHUNK_W - 1) / CHUNK_W;
+  localparam int unsigned CHUNK_SUM_W = CHUNK_W + $clog2(TERMS);
+  localparam int unsigned CARRY_W = CHUNK_SUM_W - CHUNK_W;
+  localparam int unsigned TOP_CHUNK_LSB = (CHUNKS - 1) * CHUNK_W;
   localparam int unsigned BITLEN_W = $clog2(POWER_W + 1);
 
+  // Limb pairs of the three squares and the three cross products
+  localparam int unsigned LEFT_LIMB[PRODUCTS] = '{0, 1, 2, 0, 0, 1};
+  localparam int unsigned RIGHT_LIMB[PRODUCTS] = '{0, 1, 2, 1, 2, 2};
+  localparam int unsigned SQUARE_0 = 0;
+  localparam int unsigned SQUARE_1 = 1;
+  localparam int unsigned SQUARE_2 = 2;
+  localparam int unsigned CROSS_01 = 3;
+  localparam int unsigned CROSS_02 = 4;
+  localparam int unsigned CROSS_12 = 5;
+
   typedef logic [LIMB_W-1:0] limb_t;
+  typedef logic [HALF_PROD_W-1:0] half_prod_t;
   typedef logic [PROD_W-1:0] prod_t;
 
-  typedef struct packed {
-    prod_t square_0;
-    prod_t square_1;
-    prod_t square_2;
-    prod_t cross_01;
-    prod_t cross_02;
-    prod_t cross_12;
-  } square_parts_t;
-
   logic [PARTS-1:0][ACC_W-1:0] magnitude;
-  square_parts_t [PARTS-1:0] parts;
+  limb_t [PARTS-1:0][LIMBS-1:0] limbs;
+  half_prod_t [PARTS-1:0][PRODUCTS-1:0] low_halves;
+  half_prod_t [PARTS-1:0][PRODUCTS-1:0] high_halves;
+  prod_t [PARTS-1:0][PRODUCTS-1:0] products;
   power_t [TERMS-1:0] terms;
-  logic [LOW_SUM_W-1:0] low_sum_next;
-  logic [LOW_SUM_W-1:0] low_sum;
-  logic [HIGH_W-1:0] high_sum;
+  logic [CHUNKS*CHUNK_W-1:0] padded_terms[TERMS];
+  logic [CHUNKS-1:0][CARRY_W-1:0] chunk_carry;
+  logic [CHUNKS-1:0][CHUNK_SUM_W-1:0] chunk_next;
+  logic [CHUNKS-1:0][CHUNK_SUM_W-1:0] chunk_sum;
   power_t power;
   logic [BITLEN_W-1:0] bitlen;
   logic [CELL_EXP_W-1:0] exponent;
@@ -49,53 +61,65 @@ module lv_detect_power (
     magnitude[1] <= cq[ACC_W-1] ? ACC_W'(-cq) : ACC_W'(cq);
   end
 
-  // Multiply 12-bit limbs
+  // Multiply 12-bit limbs by halves of the right limb. Each magnitude bit
+  // drives many products, so the products themselves are kept short.
   for (genvar p = 0; p < PARTS; p++) begin : g_part
-    limb_t limb_0;
-    limb_t limb_1;
-    limb_t limb_2;
+    for (genvar l = 0; l < LIMBS; l++) begin : g_limb
+      assign limbs[p][l] = LIMB_W'(magnitude[p] >> (l * LIMB_W));
+    end
 
-    assign limb_0 = magnitude[p][LIMB_W-1:0];
-    assign limb_1 = magnitude[p][2*LIMB_W-1:LIMB_W];
-    assign limb_2 = LIMB_W'(magnitude[p][ACC_W-1:2*LIMB_W]);
+    for (genvar m = 0; m < PRODUCTS; m++) begin : g_product
+      limb_t left;
+      limb_t right;
 
-    always_ff @(posedge clk) begin
-      parts[p].square_0 <= PROD_W'(limb_0) * PROD_W'(limb_0);
-      parts[p].square_1 <= PROD_W'(limb_1) * PROD_W'(limb_1);
-      parts[p].square_2 <= PROD_W'(limb_2) * PROD_W'(limb_2);
-      parts[p].cross_01 <= PROD_W'(limb_0) * PROD_W'(limb_1);
-      parts[p].cross_02 <= PROD_W'(limb_0) * PROD_W'(limb_2);
-      parts[p].cross_12 <= PROD_W'(limb_1) * PROD_W'(limb_2);
+      assign left  = limbs[p][LEFT_LIMB[m]];
+      assign right = limbs[p][RIGHT_LIMB[m]];
+
+      always_ff @(posedge clk) begin
+        low_halves[p][m] <= HALF_PROD_W'(left) * HALF_PROD_W'(right[HALF_W-1:0]);
+        high_halves[p][m] <= HALF_PROD_W'(left) * HALF_PROD_W'(right[LIMB_W-1:HALF_W]);
+        products[p][m] <= PROD_W'(low_halves[p][m]) + (PROD_W'(high_halves[p][m]) << HALF_W);
+      end
     end
 
     // Place partial products, doubling the cross terms
-    assign terms[4*p]   = power_t'({parts[p].square_2, parts[p].square_1, parts[p].square_0});
-    assign terms[4*p+1] = power_t'(parts[p].cross_01) << (LIMB_W + 1);
-    assign terms[4*p+2] = power_t'(parts[p].cross_02) << (2 * LIMB_W + 1);
-    assign terms[4*p+3] = power_t'(parts[p].cross_12) << (3 * LIMB_W + 1);
+    assign terms[4*p] = power_t'({
+      products[p][SQUARE_2], products[p][SQUARE_1], products[p][SQUARE_0]
+    });
+    assign terms[4*p+1] = power_t'(products[p][CROSS_01]) << (LIMB_W + 1);
+    assign terms[4*p+2] = power_t'(products[p][CROSS_02]) << (2 * LIMB_W + 1);
+    assign terms[4*p+3] = power_t'(products[p][CROSS_12]) << (3 * LIMB_W + 1);
   end
 
-  // Add the low halves, then the high halves with their carry
+  // Add the terms a chunk per cycle, lowest first
   always_comb begin
-    low_sum_next = '0;
     for (int t = 0; t < TERMS; t++) begin
-      low_sum_next = low_sum_next + LOW_SUM_W'(terms[t][LOW_W-1:0]);
+      padded_terms[t] = (CHUNKS * CHUNK_W)'(terms[t]);
+    end
+    chunk_carry[0] = '0;
+    for (int k = 1; k < CHUNKS; k++) begin
+      chunk_carry[k] = chunk_sum[k-1][CHUNK_SUM_W-1:CHUNK_W];
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < CHUNKS; k++) begin
+      chunk_next[k] = CHUNK_SUM_W'(chunk_carry[k]);
+      for (int t = 0; t < TERMS; t++) begin
+        chunk_next[k] = chunk_next[k] + CHUNK_SUM_W'(padded_terms[t][k*CHUNK_W+:CHUNK_W]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    low_sum <= low_sum_next;
+    chunk_sum <= chunk_next;
   end
 
   always_comb begin
-    high_sum = HIGH_W'(low_sum[LOW_SUM_W-1:LOW_W]);
-    for (int t = 0; t < TERMS; t++) begin
-      high_sum = high_sum + terms[t][POWER_W-1:LOW_W];
+    for (int k = 0; k < CHUNKS - 1; k++) begin
+      power[k*CHUNK_W+:CHUNK_W] = chunk_sum[k][CHUNK_W-1:0];
     end
-  end
-
-  always_ff @(posedge clk) begin
-    power <= {high_sum, low_sum[LOW_W-1:0]};
+    power[POWER_W-1:TOP_CHUNK_LSB] = chunk_sum[CHUNKS-1][POWER_W-TOP_CHUNK_LSB-1:0];
   end
 
   // Find the leading one

@@ -33,10 +33,19 @@ module lv_detect_update (
 
   localparam int unsigned PRUNE_W = POWER_W + FIRST_PATH_SHIFT;
   localparam int unsigned PEAK_TERMS = 5;
-  localparam int unsigned PEAK_LOW_W = PRUNE_W / 2;
-  localparam int unsigned PEAK_HIGH_W = PRUNE_W - PEAK_LOW_W;
-  localparam int unsigned PEAK_SUM_W = PEAK_LOW_W + $clog2(PEAK_TERMS);
   localparam int unsigned DIFF_W = POWER_W + 2;
+
+  // Wide adds run a 16-bit chunk per cycle, lowest first
+  localparam int unsigned CHUNK_W = 16;
+  localparam int unsigned WIDE_W = 6 * CHUNK_W;
+  localparam int unsigned SUM_CHUNKS = (CFAR_SUM_W + CHUNK_W - 1) / CHUNK_W;
+  localparam int unsigned SUM_TOP_LSB = (SUM_CHUNKS - 1) * CHUNK_W;
+  localparam int unsigned DIFF_CHUNKS = (DIFF_W + CHUNK_W - 1) / CHUNK_W;
+  localparam int unsigned DIFF_TOP_LSB = (DIFF_CHUNKS - 1) * CHUNK_W;
+  localparam int unsigned PEAK_CHUNKS = (PRUNE_W + CHUNK_W - 1) / CHUNK_W;
+  localparam int unsigned PEAK_TOP_LSB = (PEAK_CHUNKS - 1) * CHUNK_W;
+  localparam int unsigned PEAK_SUM_W = CHUNK_W + $clog2(PEAK_TERMS);
+  localparam int unsigned PEAK_CARRY_W = PEAK_SUM_W - CHUNK_W;
   localparam int unsigned SPAN_W = RUN_LEN_W + 1;
   localparam logic [AGE_W-1:0] AGE_FULL = AGE_W'(CFAR_CELLS);
   localparam logic [AGE_W-1:0] AGE_GUARD = AGE_W'(CFAR_GUARD);
@@ -65,18 +74,40 @@ module lv_detect_update (
   logic crossed;
 
   // Interpolation terms and the reference sum
-  logic signed [DIFF_W-1:0] numerator;
-  logic [DIFF_W-1:0] twice_b_less_a;
+  logic [DIFF_CHUNKS-1:0] numerator_carry;
+  logic [DIFF_CHUNKS-1:0][CHUNK_W:0] numerator_chunk;
+  logic [DIFF_W-1:0] numerator;
+  logic [DIFF_W-1:0] twice_b;
+  logic [DIFF_W-1:0] minus_a;
+  logic [DIFF_W-1:0] minus_c;
+  logic [DIFF_W-2:0] denominator_majority;
+  logic [DIFF_W-1:0] denominator_row;
+  logic [DIFF_W-1:0] denominator_carry;
+  logic [DIFF_CHUNKS-1:0] denominator_chunk_carry;
+  logic [DIFF_CHUNKS-1:0][CHUNK_W:0] denominator_chunk;
   logic [DIFF_W-1:0] denominator;
-  logic [DIFF_W-1:0] magnitude;
-  ref_sum_t sum_plus;
+  logic negative;
+  logic [DIFF_W-1:0] signed_numerator;
+  logic [DIFF_W-1:0] scaled_denominator;
+  logic [DIFF_CHUNKS-1:0] remainder_carry;
+  logic [DIFF_CHUNKS-1:0][CHUNK_W:0] remainder_chunk;
+  logic [DIV_W-2:0] remainder;
+  logic [DIV_W-1:0] divisor;
+  logic [QUOTIENT_W-1:0] low_bits;
+  ref_sum_t entering;
+  ref_sum_t leaving;
+  logic [CFAR_SUM_W-2:0] majority;
+  ref_sum_t sum_row;
+  ref_sum_t carry_row;
+  logic [SUM_CHUNKS-1:0] sum_carry;
+  logic [SUM_CHUNKS-1:0][CHUNK_W:0] sum_chunk;
   ref_sum_t sum_next;
 
   // Peak times 4135 for the first-path test
   logic [PEAK_TERMS-1:0][PRUNE_W-1:0] peak_terms;
-  logic [PEAK_SUM_W-1:0] peak_low_next;
-  logic [PEAK_SUM_W-1:0] peak_low;
-  logic [PEAK_HIGH_W-1:0] peak_high_next;
+  logic [PEAK_CHUNKS-1:0][PEAK_CARRY_W-1:0] peak_carry;
+  logic [PEAK_CHUNKS-1:0][PEAK_SUM_W-1:0] peak_chunk_next;
+  logic [PEAK_CHUNKS-1:0][PEAK_SUM_W-1:0] peak_chunk;
   logic [PRUNE_W-1:0] scaled_peak;
   logic [CANDIDATES-1:0] faint;
 
@@ -128,35 +159,109 @@ module lv_detect_update (
     window_len <= (WINDOW_W'(code_len) << 2) + WINDOW_W'(w_det);
   end
 
-  // Form N = c - a, D = 2b - a - c and the next reference sum
-  always_ff @(posedge clk) begin
-    numerator <= DIFF_W'(value_c) - DIFF_W'(value_a);
-    twice_b_less_a <= (DIFF_W'(value_b) << 1) - DIFF_W'(value_a);
-    sum_plus <= state.ref_sum + CFAR_SUM_W'(value_8);
-  end
+  // One chunk of a word of up to six chunks
+  function automatic logic [CHUNK_W-1:0] chunk_of(input logic [WIDE_W-1:0] word,
+                                                  input int unsigned index);
+    return CHUNK_W'(word >> (index * CHUNK_W));
+  endfunction
+
+  // Compress ref_sum + value_8 - value_32 into two rows. The carry row takes the
+  // +1 of the subtraction in its free low bit.
+  assign entering = CFAR_SUM_W'(value_8);
+  assign leaving = ~CFAR_SUM_W'(value_32);
+  assign majority = state.ref_sum[CFAR_SUM_W-2:0] & entering[CFAR_SUM_W-2:0]
+      | (state.ref_sum[CFAR_SUM_W-2:0] | entering[CFAR_SUM_W-2:0]) & leaving[CFAR_SUM_W-2:0];
+
+  // Compress 2b - a - c the same way. Its two rows take one +1 as the free low
+  // bit of the carry row and the other as the carry into the first chunk.
+  assign twice_b = DIFF_W'(value_b) << 1;
+  assign minus_a = ~DIFF_W'(value_a);
+  assign minus_c = ~DIFF_W'(value_c);
+  assign denominator_majority = twice_b[DIFF_W-2:0] & minus_a[DIFF_W-2:0]
+      | (twice_b[DIFF_W-2:0] | minus_a[DIFF_W-2:0]) & minus_c[DIFF_W-2:0];
 
   always_ff @(posedge clk) begin
-    denominator <= twice_b_less_a - DIFF_W'(value_c);
-    sum_next <= sum_plus - CFAR_SUM_W'(value_32);
+    sum_row <= state.ref_sum ^ entering ^ leaving;
+    carry_row <= {majority, 1'b1};
+    denominator_row <= twice_b ^ minus_a ^ minus_c;
+    denominator_carry <= {denominator_majority, 1'b1};
   end
 
-  // Scale the peak by 4135 in two halves
+  // Chain the chunk carries
+  always_comb begin
+    sum_carry[0] = 1'b0;
+    for (int k = 1; k < SUM_CHUNKS; k++) begin
+      sum_carry[k] = sum_chunk[k-1][CHUNK_W];
+    end
+    numerator_carry[0] = 1'b1;
+    denominator_chunk_carry[0] = 1'b1;
+    remainder_carry[0] = negative;
+    for (int k = 1; k < DIFF_CHUNKS; k++) begin
+      numerator_carry[k] = numerator_chunk[k-1][CHUNK_W];
+      denominator_chunk_carry[k] = denominator_chunk[k-1][CHUNK_W];
+      remainder_carry[k] = remainder_chunk[k-1][CHUNK_W];
+    end
+  end
+
+  // Add N = c + ~a + 1, D and the next reference sum a chunk per cycle
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < SUM_CHUNKS; k++) begin
+      sum_chunk[k] <= (CHUNK_W + 1)'(chunk_of(WIDE_W'(sum_row), k)) +
+          (CHUNK_W + 1)'(chunk_of(WIDE_W'(carry_row), k)) + (CHUNK_W + 1)'(sum_carry[k]);
+    end
+    for (int k = 0; k < DIFF_CHUNKS; k++) begin
+      numerator_chunk[k] <= (CHUNK_W + 1)'(chunk_of(
+          WIDE_W'(value_c), k
+      )) + (CHUNK_W + 1)'(chunk_of(
+          WIDE_W'(minus_a), k
+      )) + (CHUNK_W + 1)'(numerator_carry[k]);
+      denominator_chunk[k] <= (CHUNK_W + 1)'(chunk_of(
+          WIDE_W'(denominator_row), k
+      )) + (CHUNK_W + 1)'(chunk_of(
+          WIDE_W'(denominator_carry), k
+      )) + (CHUNK_W + 1)'(denominator_chunk_carry[k]);
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < SUM_CHUNKS - 1; k++) begin
+      sum_next[k*CHUNK_W+:CHUNK_W] = sum_chunk[k][CHUNK_W-1:0];
+    end
+    sum_next[CFAR_SUM_W-1:SUM_TOP_LSB] = sum_chunk[SUM_CHUNKS-1][CFAR_SUM_W-SUM_TOP_LSB-1:0];
+    for (int k = 0; k < DIFF_CHUNKS - 1; k++) begin
+      numerator[k*CHUNK_W+:CHUNK_W]   = numerator_chunk[k][CHUNK_W-1:0];
+      denominator[k*CHUNK_W+:CHUNK_W] = denominator_chunk[k][CHUNK_W-1:0];
+    end
+    numerator[DIFF_W-1:DIFF_TOP_LSB]   = numerator_chunk[DIFF_CHUNKS-1][DIFF_W-DIFF_TOP_LSB-1:0];
+    denominator[DIFF_W-1:DIFF_TOP_LSB] = denominator_chunk[DIFF_CHUNKS-1][DIFF_W-DIFF_TOP_LSB-1:0];
+  end
+
+  // Scale the peak by 4135 a chunk per cycle
   always_comb begin
     for (int t = 0; t < PEAK_TERMS; t++) begin
       peak_terms[t] = PRUNE_W'(value_b) << PEAK_SHIFTS[t];
     end
-    peak_low_next  = '0;
-    peak_high_next = '0;
-    for (int t = 0; t < PEAK_TERMS; t++) begin
-      peak_low_next  = peak_low_next + PEAK_SUM_W'(peak_terms[t][PEAK_LOW_W-1:0]);
-      peak_high_next = peak_high_next + peak_terms[t][PRUNE_W-1:PEAK_LOW_W];
+    peak_carry[0] = '0;
+    for (int k = 1; k < PEAK_CHUNKS; k++) begin
+      peak_carry[k] = peak_chunk[k-1][PEAK_SUM_W-1:CHUNK_W];
     end
-    peak_high_next = peak_high_next + PEAK_HIGH_W'(peak_low[PEAK_SUM_W-1:PEAK_LOW_W]);
+    for (int k = 0; k < PEAK_CHUNKS; k++) begin
+      peak_chunk_next[k] = PEAK_SUM_W'(peak_carry[k]);
+      for (int t = 0; t < PEAK_TERMS; t++) begin
+        peak_chunk_next[k] = peak_chunk_next[k] + PEAK_SUM_W'(chunk_of(WIDE_W'(peak_terms[t]), k));
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
-    peak_low <= peak_low_next;
-    scaled_peak <= {peak_high_next, peak_low[PEAK_LOW_W-1:0]};
+    peak_chunk <= peak_chunk_next;
+  end
+
+  always_comb begin
+    for (int k = 0; k < PEAK_CHUNKS - 1; k++) begin
+      scaled_peak[k*CHUNK_W+:CHUNK_W] = peak_chunk[k][CHUNK_W-1:0];
+    end
+    scaled_peak[PRUNE_W-1:PEAK_TOP_LSB] = peak_chunk[PEAK_CHUNKS-1][PRUNE_W-PEAK_TOP_LSB-1:0];
   end
 
   // Find entries more than 12 dB below the peak
@@ -166,15 +271,31 @@ module lv_detect_update (
           || (entry_value[k] == scaled_peak[PRUNE_W-1:FIRST_PATH_SHIFT]
           && scaled_peak[FIRST_PATH_SHIFT-1:0] != '0);
     end
-    magnitude <= numerator[DIFF_W-1] ? DIFF_W'(-numerator) : DIFF_W'(numerator);
   end
 
-  // Build divider operands for (4096|N| + D) / 2D
+  // Build divider operands for (4096|N| + D) / 2D, taking |N| as ~N + 1 when N
+  // is negative so that the magnitude and the sum share one add
   always_ff @(posedge clk) begin
-    operands.remainder <= (DIV_W - 1)'(magnitude + (denominator >> QUOTIENT_W));
-    operands.divisor   <= DIV_W'(denominator) << 1;
-    operands.low_bits  <= denominator[QUOTIENT_W-1:0];
-    operands.negative  <= numerator[DIFF_W-1];
+    negative <= numerator[DIFF_W-1];
+    signed_numerator <= numerator[DIFF_W-1] ? ~numerator : numerator;
+    scaled_denominator <= denominator >> QUOTIENT_W;
+    divisor <= DIV_W'(denominator) << 1;
+    low_bits <= denominator[QUOTIENT_W-1:0];
+    for (int k = 0; k < DIFF_CHUNKS; k++) begin
+      remainder_chunk[k] <= (CHUNK_W + 1)'(chunk_of(WIDE_W'(signed_numerator), k)) + (CHUNK_W + 1)
+          '(chunk_of(WIDE_W'(scaled_denominator), k)) + (CHUNK_W + 1)'(remainder_carry[k]);
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < DIFF_CHUNKS - 1; k++) begin
+      remainder[k*CHUNK_W+:CHUNK_W] = remainder_chunk[k][CHUNK_W-1:0];
+    end
+    remainder[DIV_W-2:DIFF_TOP_LSB] = remainder_chunk[DIFF_CHUNKS-1][DIV_W-2-DIFF_TOP_LSB:0];
+    operands.remainder = remainder;
+    operands.divisor = divisor;
+    operands.low_bits = low_bits;
+    operands.negative = negative;
   end
 
   // Offer the peak to the candidate list

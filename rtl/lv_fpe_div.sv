@@ -64,7 +64,7 @@ module lv_fpe_div (
   assign busy = step != STEP_IDLE;
   assign done = step == STEP_ROUND;
 
-  // Unpack at issue
+  // Unpack and normalize at issue
   logic [BEXP_W-1:0] a_field;
   logic [BEXP_W-1:0] b_field;
   logic a_zero;
@@ -116,8 +116,8 @@ module lv_fpe_div (
 
   always_ff @(posedge clk) begin
     if (start && !busy) begin
-      in_a_sig <= a_sig;
-      in_b_sig <= b_sig;
+      in_a_sig <= a_sig << a_lead;
+      in_b_sig <= b_sig << b_lead;
       in_a_lead <= a_lead;
       in_b_lead <= b_lead;
       in_exp_diff <= EXP_W'(a_field == '0 ? 8'd1 : a_field) - EXP_W'(b_field == '0 ? 8'd1 : b_field);
@@ -133,25 +133,27 @@ module lv_fpe_div (
     end
   end
 
-  // Normalize both significands, then take the leading one of the quotient
+  // Take the leading one of the quotient from the normalized significands
   logic [SIG_W-1:0] dividend;
   logic [SIG_W-1:0] divisor_norm;
   logic [SIG_W:0] first_rem;
   logic [SIG_W-1:0] second_rem;
   logic signed [EXP_W-1:0] norm_exp;
 
-  assign dividend = in_a_sig << in_a_lead;
-  assign divisor_norm = in_b_sig << in_b_lead;
+  assign dividend = in_a_sig;
+  assign divisor_norm = in_b_sig;
   assign first_rem = {1'b0, dividend} - {1'b0, divisor_norm};
   assign second_rem = {dividend[SIG_W-2:0], 1'b0} - divisor_norm;
   assign norm_exp = in_exp_diff + EXP_BIAS - signed'(EXP_W'(in_a_lead)) + signed'(EXP_W'(in_b_lead));
 
-  // Select each digit against one, two and three divisors
+  // Select each digit against one, two and three divisors. A quotient under one
+  // takes its exponent step in the first digit cycle, off the compare path.
   logic [SIG_W-1:0] divisor;
   logic [PARTIAL_W-1:0] divisor3;
   logic [SIG_W-1:0] remainder;
   logic [QUOT_W-1:0] quotient;
   logic signed [EXP_W-1:0] quot_exp;
+  logic below_one;
   logic [PARTIAL_W-1:0] partial;
   logic [TRIAL_W-1:0] trial1;
   logic [TRIAL_W-1:0] trial2;
@@ -182,24 +184,28 @@ module lv_fpe_div (
 
   always_ff @(posedge clk) begin
     if (step == STEP_NORMALIZE) begin
-      divisor  <= divisor_norm;
-      divisor3 <= {1'b0, divisor_norm, 1'b0} + {2'b0, divisor_norm};
-      quotient <= QUOT_W'(1);
+      divisor   <= divisor_norm;
+      divisor3  <= {1'b0, divisor_norm, 1'b0} + {2'b0, divisor_norm};
+      quotient  <= QUOT_W'(1);
+      quot_exp  <= norm_exp;
+      below_one <= first_rem[SIG_W];
       if (!first_rem[SIG_W]) begin
         remainder <= first_rem[SIG_W-1:0];
-        quot_exp  <= norm_exp;
       end else begin
         remainder <= second_rem;
-        quot_exp  <= norm_exp - EXP_W'(1);
       end
     end else if (step >= STEP_FIRST_DIGIT && step <= STEP_LAST_DIGIT) begin
       remainder <= next_rem;
       quotient  <= {quotient[QUOT_W-DIGIT_W-1:0], digit};
+      if (step == STEP_FIRST_DIGIT) quot_exp <= quot_exp - EXP_W'(below_one);
     end
   end
 
-  // Shift a subnormal quotient right, keeping the lost bits as sticky
+  // Shift a subnormal quotient right, keeping the lost bits as sticky. The
+  // exponent is final after the first digit, so the shift is registered during
+  // the digit steps and the last step only shifts.
   logic [DENORM_W-1:0] denorm_shift;
+  logic [DENORM_W-1:0] denorm_shift_q;
   logic [2*QUOT_W-1:0] frame;
   logic [FIELD_W-1:0] fraction;
   logic round_bit;
@@ -215,7 +221,11 @@ module lv_fpe_div (
     end
   end
 
-  assign frame = {quotient, {QUOT_W{1'b0}}} >> denorm_shift;
+  always_ff @(posedge clk) begin
+    denorm_shift_q <= denorm_shift;
+  end
+
+  assign frame = {quotient, {QUOT_W{1'b0}}} >> denorm_shift_q;
   assign fraction = frame[2*QUOT_W-2-:FIELD_W];
   assign round_bit = frame[2*QUOT_W-1-SIG_W];
   assign sticky = frame[2*QUOT_W-2-SIG_W:0] != '0 || remainder != '0;

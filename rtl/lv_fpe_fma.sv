@@ -28,6 +28,7 @@ module lv_fpe_fma (
   localparam int unsigned GUARD_W = 3;
   localparam int unsigned SUM_W = SIG_W + GAP_W + PROD_W + GUARD_W;
   localparam int unsigned HEAD_W = SUM_W - PROD_W - GUARD_W;
+  localparam int unsigned LOW_W = PROD_W + GUARD_W;
   localparam int unsigned ALIGN_W = SUM_W + SIG_W;
   localparam int unsigned SHIFT_W = $clog2(SUM_W + 1);
   localparam int unsigned LZC_W = $clog2(SUM_W + 1);
@@ -40,6 +41,9 @@ module lv_fpe_fma (
   localparam int unsigned DENORM_MAX = SIG_W + 1;
   localparam int unsigned NORM_W = SUM_W + DENORM_MAX;
   localparam int unsigned DENORM_W = $clog2(DENORM_MAX + 1);
+  localparam int unsigned STICKY_W = NORM_W - 1 - SIG_W;
+  localparam int unsigned STICKY_GROUP_W = 8;
+  localparam int unsigned STICKY_GROUPS = (STICKY_W + STICKY_GROUP_W - 1) / STICKY_GROUP_W;
 
   localparam logic [BEXP_W-1:0] EXP_ONES = '1;
   localparam logic signed [EXP_W-1:0] EXP_MAX = EXP_W'(254);
@@ -177,6 +181,15 @@ module lv_fpe_fma (
     s2_special_value <= s1_special_value;
   end
 
+  // Choose between add and subtract one stage early, and prepare the head of
+  // the window for both carries. The add stage then starts from registers and
+  // its carry chain covers only the product bits.
+  logic s2_subtract;
+  logic [SUM_W:0] s2_addend_term;
+
+  assign s2_subtract = s2_prod_sign ^ s2_addend_sign;
+  assign s2_addend_term = s2_subtract ? ~{1'b0, s2_addend} : {1'b0, s2_addend};
+
   // Sum the partial products
   logic [PROD_W-1:0] product;
   logic signed [EXP_W-1:0] limit;
@@ -216,6 +229,10 @@ module lv_fpe_fma (
   logic [DENORM_W-1:0] s3_denorm_shift;
   logic s3_prod_sign;
   logic s3_addend_sign;
+  logic s3_subtract;
+  logic [SUM_W:0] s3_addend_term;
+  logic [HEAD_W:0] s3_term_head_carried;
+  logic [HEAD_W-1:0] s3_addend_head_borrowed;
   logic s3_zero_sign;
   logic s3_special;
   logic [31:0] s3_special_value;
@@ -229,26 +246,39 @@ module lv_fpe_fma (
     s3_denorm_shift <= denorm_shift;
     s3_prod_sign <= s2_prod_sign;
     s3_addend_sign <= s2_addend_sign;
+    s3_subtract <= s2_subtract;
+    s3_addend_term <= s2_addend_term;
+    s3_term_head_carried <= s2_addend_term[SUM_W:LOW_W] + 1'b1;
+    s3_addend_head_borrowed <= s2_addend[SUM_W-1:LOW_W] - 1'b1;
     s3_zero_sign <= s2_zero_sign;
     s3_special <= s2_special;
     s3_special_value <= s2_special_value;
   end
 
-  // Add, or subtract in both orders
-  logic subtract;
-  logic [SUM_W-1:0] prod_window;
+  // Add, or subtract in both orders. The product lies under the head of the
+  // window, so the head only takes the carry or borrow of the low part.
+  logic [LOW_W-1:0] prod_low;
+  logic [LOW_W:0] forward_low;
+  logic [LOW_W:0] reverse_low;
   logic [SUM_W:0] forward;
   logic [SUM_W-1:0] reverse;
   logic negative;
 
-  assign subtract = s3_prod_sign ^ s3_addend_sign;
-  assign prod_window = {{HEAD_W{1'b0}}, s3_product, {GUARD_W{1'b0}}};
-  assign forward = {1'b0, prod_window} + (subtract ? ~{1'b0, s3_addend} : {1'b0, s3_addend})
-      + (SUM_W + 1)'(subtract);
-  assign reverse = s3_addend - prod_window;
-  assign negative = subtract && forward[SUM_W];
+  assign prod_low = {s3_product, {GUARD_W{1'b0}}};
+  assign forward_low = {1'b0, prod_low} + {1'b0, s3_addend_term[LOW_W-1:0]}
+      + (LOW_W + 1)'(s3_subtract);
+  assign reverse_low = {1'b0, s3_addend[LOW_W-1:0]} - {1'b0, prod_low};
+  assign forward = {
+    forward_low[LOW_W] ? s3_term_head_carried : s3_addend_term[SUM_W:LOW_W], forward_low[LOW_W-1:0]
+  };
+  assign reverse = {
+    reverse_low[LOW_W] ? s3_addend_head_borrowed : s3_addend[SUM_W-1:LOW_W], reverse_low[LOW_W-1:0]
+  };
+  assign negative = s3_subtract && forward[SUM_W];
 
-  logic [SUM_W-1:0] s4_magnitude;
+  logic [SUM_W-1:0] s4_forward;
+  logic [SUM_W-1:0] s4_reverse;
+  logic s4_negative;
   logic s4_sign;
   logic signed [EXP_W-1:0] s4_top_exp;
   logic [SUM_W-1:0] s4_limit_mask;
@@ -259,7 +289,9 @@ module lv_fpe_fma (
   logic [31:0] s4_special_value;
 
   always_ff @(posedge clk) begin
-    s4_magnitude <= negative ? reverse : forward[SUM_W-1:0];
+    s4_forward <= forward[SUM_W-1:0];
+    s4_reverse <= reverse;
+    s4_negative <= negative;
     s4_sign <= negative ? s3_addend_sign : s3_prod_sign;
     s4_top_exp <= s3_top_exp;
     s4_limit_mask <= s3_limit_mask;
@@ -270,38 +302,60 @@ module lv_fpe_fma (
     s4_special_value <= s3_special_value;
   end
 
-  // Normalize down to the subnormal boundary
+  // Pick the positive result, counting leading zeros of both beside the pick.
+  // The choice waits for this stage because the sign of the sum settles last.
+  logic [SUM_W-1:0] magnitude;
+  logic [LZC_W-1:0] forward_zeros;
+  logic [LZC_W-1:0] reverse_zeros;
   logic [LZC_W-1:0] lead_zeros;
+
+  assign magnitude  = s4_negative ? s4_reverse : s4_forward;
+  assign lead_zeros = s4_negative ? reverse_zeros : forward_zeros;
+
+  lv_fpe_lzc #(
+      .WIDTH(SUM_W)
+  ) u_lzc_forward (
+      .value(s4_forward | s4_limit_mask),
+      .count(forward_zeros)
+  );
+
+  lv_fpe_lzc #(
+      .WIDTH(SUM_W)
+  ) u_lzc_reverse (
+      .value(s4_reverse | s4_limit_mask),
+      .count(reverse_zeros)
+  );
+
+  // Normalize down to the subnormal boundary
   logic [NORM_W-1:0] left_frame;
   logic [NORM_W-1:0] right_frame;
   logic [NORM_W-1:0] frame;
   logic [SIG_W-1:0] mantissa;
   logic round_bit;
-  logic sticky;
+  logic [STICKY_GROUPS-1:0] sticky_groups;
   logic signed [EXP_W-1:0] norm_exp;
   logic magnitude_zero;
   logic overflow;
 
-  lv_fpe_lzc #(
-      .WIDTH(SUM_W)
-  ) u_lzc (
-      .value(s4_magnitude | s4_limit_mask),
-      .count(lead_zeros)
-  );
-
-  assign left_frame = {s4_magnitude, {DENORM_MAX{1'b0}}} << lead_zeros;
-  assign right_frame = {s4_magnitude, {DENORM_MAX{1'b0}}} >> s4_denorm_shift;
+  assign left_frame = {magnitude, {DENORM_MAX{1'b0}}} << lead_zeros;
+  assign right_frame = {magnitude, {DENORM_MAX{1'b0}}} >> s4_denorm_shift;
   assign frame = s4_denorm ? right_frame : left_frame;
   assign mantissa = frame[NORM_W-1-:SIG_W];
   assign round_bit = frame[NORM_W-1-SIG_W];
-  assign sticky = frame[NORM_W-2-SIG_W:0] != '0;
   assign norm_exp = s4_top_exp - signed'(EXP_W'(lead_zeros));
-  assign magnitude_zero = s4_magnitude == '0;
+  assign magnitude_zero = magnitude == '0;
   assign overflow = mantissa[SIG_W-1] && norm_exp > EXP_MAX;
+
+  // Gather the sticky bits in groups, finished in the round stage
+  always_comb begin
+    for (int g = 0; g < STICKY_GROUPS; g++) begin
+      sticky_groups[g] = STICKY_GROUP_W'(frame[STICKY_W-1:0] >> (g * STICKY_GROUP_W)) != '0;
+    end
+  end
 
   logic [FIELD_W-1:0] s5_fraction;
   logic s5_round_bit;
-  logic s5_sticky;
+  logic [STICKY_GROUPS-1:0] s5_sticky_groups;
   logic [BEXP_W-1:0] s5_exp_field;
   logic s5_overflow;
   logic s5_sign;
@@ -313,7 +367,7 @@ module lv_fpe_fma (
   always_ff @(posedge clk) begin
     s5_fraction <= mantissa[FIELD_W-1:0];
     s5_round_bit <= round_bit;
-    s5_sticky <= sticky;
+    s5_sticky_groups <= sticky_groups;
     s5_exp_field <= mantissa[SIG_W-1] ? norm_exp[BEXP_W-1:0] : '0;
     s5_overflow <= overflow;
     s5_sign <= s4_sign;
@@ -327,7 +381,7 @@ module lv_fpe_fma (
   logic round_up;
   logic [30:0] rounded;
 
-  assign round_up = s5_round_bit && (s5_sticky || s5_fraction[0]);
+  assign round_up = s5_round_bit && (s5_sticky_groups != '0 || s5_fraction[0]);
   assign rounded  = {s5_exp_field, s5_fraction} + 31'(round_up);
 
   always_comb begin

@@ -118,9 +118,13 @@ module lv_fpe_sqrt (
       : {1'b0, norm_sig, {(RAD_W + 1 - SIG_W) {1'b0}}};
   assign half_exp = BEXP_W'((norm_exp + EXP_BIAS) >>> 1);
 
-  // Select each digit against 8kQ + k*k for k = 1, 2, 3, keeping 3Q + 1 aside
+  localparam int unsigned OFFSETS = 3;
+
+  // Select each digit against 8kQ + k*k for k = 1, 2, 3. Three times the root
+  // is kept as 3Q, 3Q + 1 and 3Q + 2, so that each step only chooses the next
+  // three values and no adder sits behind the digit select.
   logic [ROOT_W-1:0] root;
-  logic [ROOT_W+1:0] root3;
+  logic [OFFSETS-1:0][ROOT_W+1:0] triple;
   logic [REM_W-1:0] remainder;
   logic [RAD_W-1:0] rest;
   logic [BEXP_W-1:0] root_exp;
@@ -130,43 +134,53 @@ module lv_fpe_sqrt (
   logic [TRIAL_W-1:0] trial3;
   logic [DIGIT_W-1:0] digit;
   logic [REM_W-1:0] next_rem;
-  logic [ROOT_W+1:0] next_root3;
+  logic [OFFSETS-1:0][ROOT_W+1:0] next_triple;
 
   assign partial = {remainder, rest[RAD_W-1-:PAIR_W]};
   assign trial1  = {1'b0, partial} - TRIAL_W'({root, 3'b001});
   assign trial2  = {1'b0, partial} - TRIAL_W'({root, 4'b0100});
-  assign trial3  = {1'b0, partial} - TRIAL_W'({root3, 3'b001});
+  assign trial3  = {1'b0, partial} - TRIAL_W'({triple[1], 3'b001});
 
   always_comb begin
     if (!trial3[TRIAL_W-1]) begin
       digit = 2'd3;
       next_rem = trial3[REM_W-1:0];
-      next_root3 = {root3[ROOT_W-1:0], 2'b00} + (ROOT_W + 2)'(6);
+      next_triple[0] = {triple[2][ROOT_W-1:0], 2'd1};
+      next_triple[1] = {triple[2][ROOT_W-1:0], 2'd2};
+      next_triple[2] = {triple[2][ROOT_W-1:0], 2'd3};
     end else if (!trial2[TRIAL_W-1]) begin
       digit = 2'd2;
       next_rem = trial2[REM_W-1:0];
-      next_root3 = {root3[ROOT_W-1:0], 2'b00} + (ROOT_W + 2)'(3);
+      next_triple[0] = {triple[1][ROOT_W-1:0], 2'd2};
+      next_triple[1] = {triple[1][ROOT_W-1:0], 2'd3};
+      next_triple[2] = {triple[2][ROOT_W-1:0], 2'd0};
     end else if (!trial1[TRIAL_W-1]) begin
       digit = 2'd1;
       next_rem = trial1[REM_W-1:0];
-      next_root3 = {root3[ROOT_W-1:0], 2'b00};
+      next_triple[0] = {triple[0][ROOT_W-1:0], 2'd3};
+      next_triple[1] = {triple[1][ROOT_W-1:0], 2'd0};
+      next_triple[2] = {triple[1][ROOT_W-1:0], 2'd1};
     end else begin
       digit = 2'd0;
       next_rem = partial[REM_W-1:0];
-      next_root3 = {root3[ROOT_W-1:0], 2'b00} - (ROOT_W + 2)'(3);
+      next_triple[0] = {triple[0][ROOT_W-1:0], 2'd0};
+      next_triple[1] = {triple[0][ROOT_W-1:0], 2'd1};
+      next_triple[2] = {triple[0][ROOT_W-1:0], 2'd2};
     end
   end
 
   always_ff @(posedge clk) begin
     if (step == STEP_NORMALIZE) begin
       root <= ROOT_W'(1);
-      root3 <= (ROOT_W + 2)'(4);
+      triple[0] <= (ROOT_W + 2)'(3);
+      triple[1] <= (ROOT_W + 2)'(4);
+      triple[2] <= (ROOT_W + 2)'(5);
       remainder <= REM_W'(radicand[RAD_W+1:RAD_W] - 2'd1);
       rest <= radicand[RAD_W-1:0];
       root_exp <= half_exp;
     end else if (step >= STEP_FIRST_DIGIT && step <= STEP_LAST_DIGIT) begin
       root <= {root[ROOT_W-DIGIT_W-1:0], digit};
-      root3 <= next_root3;
+      triple <= next_triple;
       remainder <= next_rem;
       rest <= {rest[RAD_W-PAIR_W-1:0], {PAIR_W{1'b0}}};
     end
