@@ -523,6 +523,22 @@ def case_random(case):
     case.frames(8 * 30)
 
 
+def case_first_path_edge(case):
+    # The earlier peak sits exactly at the first-path limit of the later one
+    case.noise = 0
+    case.setup()
+    case.at(0, 0, ARM + 2, [60000, (128475, 1054), 60000, 511488, 60000])
+    case.frames(8 * (ARM + 40))
+
+
+def case_disabled_neighbour(case):
+    # Code 0 is disabled while code 1 detects on every channel
+    case.setup(code_en=(1 << case.n_codes) - 2)
+    for ch in range(case.n_ch):
+        case.at(1, ch, ARM + 2, [600000, 100000])
+    case.frames(8 * (ARM + 40))
+
+
 CASES = [
     ("peak_positive", case_peak_positive, 0, 100),
     ("peak_negative", case_peak_negative, 0, 100),
@@ -546,6 +562,8 @@ CASES = [
     ("backpressure", case_backpressure, 80, 60),
     ("reset", case_reset, 20, 90),
     ("random", case_random, 30, 70),
+    ("first_path_edge", case_first_path_edge, 0, 100),
+    ("disabled_neighbour", case_disabled_neighbour, 0, 100),
 ]
 
 

@@ -317,14 +317,14 @@ module lv_detect_tb;
     if (!$value$plusargs("stim=%s", stim_path) || !$value$plusargs("expect=%s", expect_path)) begin
       $display("lv_detect_tb: +stim= and +expect= are required");
       $display("0 passed, 1 failed");
-      $finish;
+      $fatal(1, "lv_detect_tb: no stimulus");
     end
     stim_fd   = $fopen(stim_path, "r");
     expect_fd = $fopen(expect_path, "r");
     if (stim_fd == 0 || expect_fd == 0) begin
       $display("lv_detect_tb: cannot open %s or %s", stim_path, expect_path);
       $display("0 passed, 1 failed");
-      $finish;
+      $fatal(1, "lv_detect_tb: no stimulus");
     end
     $display("lv_detect_tb: N_CH %0d N_CODES %0d", N_CH, N_CODES);
 
@@ -407,6 +407,7 @@ module lv_detect_tb;
       failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "lv_detect_tb: %0d cases failed", failed);
     $finish;
   end
 

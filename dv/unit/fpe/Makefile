@@ -40,6 +40,7 @@ $(VECTORS)/main.hex: $(HERE)gen_vectors.py
 	$(PYTHON) $< --out $(VECTORS) --seed $(SEED)
 
 $(OBJ)/Vtb_lv_fpe: $(SOURCES) $(LINT_CONFIG)
+	@mkdir -p $(BUILD)
 	@echo "fpe: building the testbench"
 	$(VERILATOR) --binary --timing --assert -Wall -j $(JOBS) $(COVERAGE_FLAGS) \
 	  --x-assign unique --x-initial unique -CFLAGS -O2 \
