@@ -1,0 +1,550 @@
+#!/usr/bin/env python3
+"""Draw and run RTL mutants."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import math
+import os
+import pathlib
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+BUILD = ROOT / "build" / "mutants"
+RESULTS = BUILD / "results.tsv"
+
+SEED = "levee-tdoa mutants"
+PER_CLASS = 15
+COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "note"]
+TITLE = ("# RTL mutants: deliberate test bugs, each applied by scripts/mutants.py to a copy of "
+         "the repository and never to the product. Rows are drawn by 'mutants.py draw'.")
+
+# Fault operators, tried in this order; the first that matches the line is applied once
+OPERATORS = [
+    ("==", r"(?<![=!<>])==(?!=)", "!="),
+    ("!=", r"!=(?!=)", "=="),
+    ("&&", r"&&", "||"),
+    ("||", r"\|\|", "&&"),
+    ("<", r"(?<![<=])<(?![<=])", "<="),
+    (">", r"(?<![->=<])>(?![>=])", ">="),
+    ("+", r"(?<![+'])\+(?![+:=])", "-"),
+    ("-", r"(?<![-'])-(?![-:=>])", "+"),
+    ("1'b1", r"\b1'b1\b", "1'b0"),
+    ("1'b0", r"\b1'b0\b", "1'b1"),
+    ("!", r"!(?!=)", ""),
+]
+
+# Lines never drawn: declarations, ports, loops, reset conditions and assertions
+SKIP_LINE = re.compile(
+    r"^\s*(//|`|module\b|endmodule\b|import\b|parameter\b|localparam\b|typedef\b|input\b|"
+    r"output\b|inout\b|function\b|genvar\b|for\s*\(|assert\b|assume\b|cover\b|\$)"
+    r"|\brst_n\b")
+CONTROL = re.compile(
+    r"^\s*(if|else if|end else if|unique case|priority case|case)\b"
+    r"|valid|ready|state|count|_cnt|enable|_en\b|busy|pending|start|done|flush|full|empty|"
+    r"ptr|last|first|stall|hold|fire|phase|step|head|tail|level|credit|open|close|pop|push|"
+    r"active|idle|mode|armed|issue|accept|inflight|room|queued|gate|ev_|req\b|ack\b|"
+    r"\bce\b|\bwe\b|\bre\b|psel|penable|<=\s*1'b[01];")
+
+# Constant ranges and top-bit indices, whose + and - are never mutated
+CONSTANT_RANGE = re.compile(r"\[[^\[\]]*:[^\[\]]*\]|\[\s*[A-Z][A-Z0-9_]*\s*[-+]\s*\d+\s*\]")
+
+# Assigned test of each unit
+UNIT_TEST = {
+    "fpe": "unit-fpe",
+    "corr": "unit-corr",
+    "detect": "unit-detect-full",
+    "assoc": "unit-assoc",
+    "fifo": "unit-corr",
+    "ram_sp": "unit-corr",
+    "ram_1r1w": "unit-assoc",
+    "ingest": "top-ping",
+    "ddc": "top-ping",
+    "regs": "top-ping",
+    "solve": "top-ping",
+}
+
+ASSOC_BUILD = ("verilator --binary --timing --assert --x-assign unique --x-initial unique "
+               "-Wno-fatal -Wno-lint -Wno-style -O2 -CFLAGS -O2 --top-module lv_assoc_tb "
+               "-GN_CH={n} -GN_CODES={n} -f dv/unit/assoc/lv_assoc_tb.f "
+               "--Mdir build/assoc/mutant_{n}x{n} -o lv_assoc_tb -j 2")
+ASSOC_RUN = "build/assoc/mutant_{n}x{n}/lv_assoc_tb +verilator+rand+reset+2 +verilator+seed+1"
+
+# Build step, test step and wall-clock limit of each test, run from the copy
+TESTS = {
+    "unit-fpe": {
+        "build": ["make --no-print-directory -C dv/unit/fpe {copy}/build/fpe/obj/Vtb_lv_fpe JOBS=2"],
+        "run": ["make --no-print-directory unit-fpe JOBS=2"],
+        "limit": 1200,
+    },
+    "unit-corr": {
+        "build": ["{python} {script} lint-corr"],
+        "run": ["{python} dv/unit/corr/run.py --jobs 2"],
+        "limit": 1800,
+    },
+    "unit-detect-full": {
+        "build": ["{python} {script} lint-detect"],
+        "run": ["make --no-print-directory unit-detect-full JOBS=2"],
+        "limit": 1200,
+    },
+    "unit-assoc": {
+        "build": [ASSOC_BUILD.replace("{n}", "8"), ASSOC_BUILD.replace("{n}", "2")],
+        "run": [ASSOC_RUN.replace("{n}", "8"), ASSOC_RUN.replace("{n}", "2")],
+        "limit": 900,
+    },
+    "top-ping": {
+        "build": ["make --no-print-directory tb JOBS=2"],
+        "run": ["{python} dv/run_tests.py --only top_ping_63 --jobs 1"],
+        "limit": 2400,
+    },
+}
+
+PROOF_SIZE = {"N_CH": 2, "N_CODES": 2, "MAX_TAPS": 8, "MIN_READS": 64}
+
+LINT = ("verilator --lint-only --timing -Wno-fatal -Wno-lint -Wno-style -Wno-MULTITOP "
+        "--top-module {top} {sources}")
+
+# Rows that are not run: marked as not building, gone, proved equivalent or waived
+SKIPPED_NOTES = ("no-build", "line-gone", "equivalent", "waived")
+
+BUILD_FAILURE = re.compile(r"%Error: Exiting due to|build failed|%Error: make ")
+FAILED_LINE = re.compile(r"^\s*\d+ passed, [1-9]\d* failed\s*$", re.MULTILINE)
+
+
+def unit_of(path):
+    name = pathlib.Path(path).stem
+    if name.startswith("lv_ram_"):
+        return name[len("lv_"):]
+    return name.split("_")[1]
+
+
+def source_files():
+    files = sorted((ROOT / "rtl").glob("lv_*.sv")) + sorted((ROOT / "rtl" / "ram").glob("lv_*.sv"))
+    return [f for f in files if f.name not in ("lv_pkg.sv", "lv_top.sv")]
+
+
+def mutate(code):
+    ranges = [m.span() for m in CONSTANT_RANGE.finditer(code)]
+    for name, pattern, replacement in OPERATORS:
+        for match in re.finditer(pattern, code):
+            start = match.start()
+            if name in ("+", "-") and any(low <= start < high for low, high in ranges):
+                continue
+            return name, code[:start] + replacement + code[match.end():]
+    return None, None
+
+
+def candidates():
+    rows = []
+    for path in source_files():
+        relative = path.relative_to(ROOT).as_posix()
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            code = text.split("//")[0].rstrip()
+            if not code.strip() or "\t" in text or '"' in code or SKIP_LINE.search(code):
+                continue
+            operator, new = mutate(code.strip())
+            if operator is None:
+                continue
+            kind = "control" if CONTROL.search(code) else "data"
+            rows.append((relative, number, kind, code.strip(), new))
+    return rows
+
+
+def random_source(path):
+    # Expand the fixed seed into a byte stream so that shuf draws the same lines every time
+    with path.open("wb") as out:
+        for block in range(1 << 14):
+            out.write(hashlib.sha256(f"{SEED} {block}".encode()).digest())
+
+
+def read_table():
+    rows = []
+    for text in TABLE.read_text().splitlines():
+        if text.startswith("#") or not text.strip():
+            continue
+        fields = text.split("\t")
+        fields += [""] * (len(COLUMNS) - len(fields))
+        rows.append(dict(zip(COLUMNS, fields)))
+    return rows
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    lines = [TITLE, "# " + "\t".join(COLUMNS)]
+    lines += ["\t".join(str(row[c]) for c in COLUMNS) for row in rows]
+    TABLE.write_text("\n".join(lines) + "\n")
+
+
+def draw(args):
+    existing = read_table() if TABLE.exists() else []
+    if existing and not args.add:
+        print(f"draw: {TABLE.relative_to(ROOT)} already holds {len(existing)} rows; "
+              "later draws only add rows (--add N)")
+        return 1
+    taken = {(row["file"], int(row["line"])) for row in existing}
+    pool = [c for c in candidates() if (c[0], c[1]) not in taken]
+    print(f"draw: {len(pool)} candidate lines in {len(source_files())} files", flush=True)
+
+    # Shuffle every candidate once
+    BUILD.mkdir(parents=True, exist_ok=True)
+    source = BUILD / "random-source"
+    random_source(source)
+    listing = "".join(f"{i}\n" for i in range(len(pool)))
+    order = subprocess.run(["shuf", f"--random-source={source}"], input=listing, text=True,
+                           capture_output=True, check=True).stdout.split()
+    shuffled = [pool[int(i)] for i in order]
+
+    # Take lines in shuffled order, capping each unit's share of a class
+    wanted = {"control": PER_CLASS, "data": PER_CLASS}
+    if args.add:
+        wanted = {"control": (args.add + 1) // 2, "data": args.add // 2}
+    picked = []
+    for kind, count in wanted.items():
+        of_kind = [c for c in shuffled if c[2] == kind]
+        units = {unit_of(c[0]) for c in of_kind}
+        cap = math.ceil(count / max(len(units), 1))
+        chosen = []
+        while len(chosen) < count and len(chosen) < len(of_kind):
+            per_unit = {}
+            for c in chosen:
+                per_unit[unit_of(c[0])] = per_unit.get(unit_of(c[0]), 0) + 1
+            for c in of_kind:
+                if len(chosen) == count:
+                    break
+                unit = unit_of(c[0])
+                if c not in chosen and per_unit.get(unit, 0) < cap:
+                    chosen.append(c)
+                    per_unit[unit] = per_unit.get(unit, 0) + 1
+            cap += 1
+        picked += chosen
+
+    # Number the new rows after the existing ones
+    rows = list(existing)
+    first = len(existing) + 1
+    for index, (relative, number, kind, old, new) in enumerate(picked):
+        unit = unit_of(relative)
+        rows.append({"id": f"m{first + index:02d}", "unit": unit, "file": relative,
+                     "line": number, "class": kind, "old": old, "new": new,
+                     "test": UNIT_TEST[unit], "note": ""})
+        print(f"draw: m{first + index:02d} {kind:7s} {relative}:{number}", flush=True)
+    write_table(rows)
+    print(f"draw: wrote {len(picked)} rows to {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+def make_variable(name, root):
+    command = ["make", "--no-print-directory", "-s", "-C", str(root),
+               f"--eval=print-variable: ; @echo $({name})", "print-variable"]
+    return subprocess.run(command, capture_output=True, text=True, check=True).stdout.split()
+
+
+def lint(top, sources, root):
+    command = LINT.format(top=top, sources=" ".join(sources))
+    print(f"lint: {top}", flush=True)
+    return subprocess.run(command, shell=True, cwd=root).returncode
+
+
+def lint_corr():
+    sys.path.insert(0, str(ROOT / "dv" / "unit" / "corr"))
+    import run as corr_run  # pylint: disable=import-outside-toplevel
+    return lint("tb_corr", corr_run.RTL, ROOT)
+
+
+def lint_detect():
+    return lint("lv_detect_tb", make_variable("DETECT_SOURCES", ROOT), ROOT)
+
+
+def locate(row, lines):
+    # Find the drawn line, following it if edits above have moved it and it is still unique
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1].split("//")[0].strip() == row["old"]:
+        return number
+    matches = [n for n, text in enumerate(lines, start=1)
+               if text.split("//")[0].strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def plant(row, lines, number):
+    text = lines[number - 1]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
+    return "\n".join(lines)
+
+
+def run_step(commands, cwd, log, deadline):
+    for command in commands:
+        log.write(f"$ {command}\n")
+        log.flush()
+        process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=log,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=max(deadline - time.monotonic(), 1))
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+        if code != 0:
+            log.write(f"exit code {code}\n")
+            return "failed"
+    return "ok"
+
+
+def ignore_tree(directory, names):
+    if pathlib.Path(directory) == ROOT:
+        return [n for n in names if n in (".git", "build")]
+    return [n for n in names if n == "__pycache__"]
+
+
+def run_mutant(row, keep):
+    copy = BUILD / row["id"]
+    log_path = BUILD / f"{row['id']}.log"
+    test = TESTS[row["test"]]
+    start = time.monotonic()
+
+    # Copy the repository
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT, copy, ignore=ignore_tree)
+
+    # Create the output folders first because Verilator makes only the last level of --Mdir
+    for folder in ("fpe", "assoc", "logs"):
+        (copy / "build" / folder).mkdir(parents=True)
+
+    # Plant the fault if its line is still there
+    target = copy / row["file"]
+    lines = target.read_text().split("\n")
+    number = locate(row, lines)
+    if number is None:
+        shutil.rmtree(copy)
+        return "line-gone", 0.0
+    target.write_text(plant(row, lines, number))
+
+    # Build, then run the assigned test against its own wall-clock limit
+    deadline = start + test["limit"]
+    fields = {"copy": copy, "python": sys.executable, "script": copy / "scripts" / "mutants.py"}
+    with log_path.open("w") as log:
+        log.write(f"{row['id']} {row['file']}:{number} (drawn at line {row['line']})\n"
+                  f"- {row['old']}\n+ {row['new']}\n")
+        built = run_step([c.format(**fields) for c in test["build"]], copy, log, deadline)
+        if built == "ok":
+            tested = run_step([c.format(**fields) for c in test["run"]], copy, log, deadline)
+    if built == "timeout":
+        result = "timeout"
+    elif built != "ok":
+        result = "no-build"
+    elif tested == "timeout":
+        result = "timeout"
+    elif BUILD_FAILURE.search(log_path.read_text(errors="replace")):
+        result = "no-build"
+    elif tested != "ok" or FAILED_LINE.search(log_path.read_text(errors="replace")):
+        # A testbench that reports failures but exits 0 still caught the fault
+        result = "killed"
+    else:
+        result = "survived"
+    if not keep:
+        shutil.rmtree(copy)
+    return result, time.monotonic() - start
+
+
+def known_issues():
+    known = {}
+    path = ROOT / "dv" / "tests" / "known_issues.txt"
+    if path.exists():
+        for text in path.read_text().splitlines():
+            name, _, reason = text.strip().partition(" ")
+            if name and not name.startswith("#"):
+                known[name] = reason.strip()
+    return known
+
+
+def read_results():
+    results = {}
+    if RESULTS.exists():
+        for text in RESULTS.read_text().splitlines()[1:]:
+            fields = text.split("\t")
+            results[fields[0]] = fields
+    return results
+
+
+def run(args):
+    if not TABLE.exists():
+        print("run: no mutant table; draw it first")
+        return 1
+    rows = read_table()
+    if args.ids:
+        unknown = set(args.ids) - {row["id"] for row in rows}
+        if unknown:
+            print(f"run: unknown ids {' '.join(sorted(unknown))}")
+            return 1
+        rows = [row for row in rows if row["id"] in args.ids]
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units]
+    if args.tests:
+        rows = [row for row in rows if row["test"] in args.tests]
+    marked = [row for row in rows if row["note"].startswith(SKIPPED_NOTES)]
+    rows = [row for row in rows if row not in marked]
+    for row in marked:
+        print(f"skip {row['id']}: {row['note']}")
+    if not rows:
+        print("run: no mutants selected")
+        print("0 passed, 0 failed")
+        return 1
+    BUILD.mkdir(parents=True, exist_ok=True)
+    print(f"run: {len(rows)} mutants on {args.jobs} workers", flush=True)
+
+    # Run the mutants and record each outcome
+    results = read_results()
+    outcome = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_mutant, row, args.keep): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            result, seconds = future.result()
+            outcome[row["id"]] = result
+            results[row["id"]] = [row["id"], row["unit"], row["class"], row["test"], result,
+                                  f"{seconds:.0f}"]
+            print(f"{result:9s} {row['id']} {row['unit']:8s} {row['test']:16s} "
+                  f"{row['file']}:{row['line']} ({seconds:.0f} s)", flush=True)
+            header = "id\tunit\tclass\ttest\tresult\tseconds\n"
+            RESULTS.write_text(header + "".join("\t".join(results[k]) + "\n"
+                                                for k in sorted(results)))
+
+    # Fail on any mutant left alive that is not a listed known issue
+    known = known_issues()
+    failing = []
+    for row in sorted(rows, key=lambda r: r["id"]):
+        name = f"mutant_{row['id']}"
+        if outcome[row["id"]] == "killed":
+            continue
+        if name in known:
+            print(f"known issue: {name}: {known[name]}")
+        else:
+            failing.append(row["id"])
+    if failing:
+        print(f"not killed: {' '.join(failing)}")
+    passed = sum(1 for r in outcome.values() if r == "killed")
+    print(f"{passed} passed, {len(outcome) - passed} failed")
+    return 1 if failing else 0
+
+
+def eqy_job(row, size, folder):
+    # Read every RTL file in the top-level list, with the mutated copy in place of its file
+    gate_file = folder / "gate" / pathlib.Path(row["file"]).name
+    gate_file.parent.mkdir(parents=True, exist_ok=True)
+    lines = (ROOT / row["file"]).read_text().split("\n")
+    number = locate(row, lines)
+    if number is None:
+        return None
+    gate_file.write_text(plant(row, lines, number))
+
+    sources, includes = [], []
+    for entry in (ROOT / "rtl" / "lv_top.f").read_text().split() + \
+            (ROOT / "rtl" / "sim" / "macros.f").read_text().split():
+        if entry.startswith("+incdir+"):
+            includes.append(f"-I {ROOT / entry[len('+incdir+'):]}")
+        elif not entry.startswith("+"):
+            sources.append(ROOT / entry)
+    mutated = ROOT / row["file"]
+    if mutated not in sources:
+        sources.append(mutated)
+
+    # Take the unit as elaborated inside the top level, because a unit read alone gets its
+    # links' default payload type, and keep the memory macros as black boxes
+    params = []
+    if size == "proof":
+        params = [f"-G {name}={value}" for name, value in PROOF_SIZE.items() if name != "MIN_READS"]
+    top = f"\\lv_{row['unit']}$lv_top.u_{row['unit']}"
+
+    def script(files):
+        return (f"read_slang --keep-hierarchy --top lv_top {' '.join(params)} "
+                f"{' '.join(includes)} {' '.join(str(f) for f in files)}\n"
+                f"blackbox fakeram7_* fakeregfile_*\nhierarchy -top {top}\n"
+                "rename -top lv_unit\nflatten\nprep -top lv_unit\nmemory -nomap\nmemory_map\n"
+                "opt_clean\n")
+
+    gate_sources = [gate_file if f == mutated else f for f in sources]
+    job = folder / "job.eqy"
+    job.write_text(f"[gold]\n{script(sources)}\n[gate]\n{script(gate_sources)}\n"
+                   "[strategy sat]\nuse sat\ndepth 5\n")
+    return job
+
+
+def prove(args):
+    rows = {row["id"]: row for row in read_table()}
+    ids = args.ids or [key for key, row in rows.items() if row["note"].startswith("equivalent")]
+    failed = 0
+    for mutant in ids:
+        row = rows[mutant]
+        for size in args.sizes:
+            folder = BUILD / "eqy" / f"{mutant}-{size}"
+            if folder.exists():
+                shutil.rmtree(folder)
+            folder.mkdir(parents=True)
+            job = eqy_job(row, size, folder)
+            if job is None:
+                print(f"prove: {mutant}: the line is gone from {row['file']}")
+                failed += 1
+                continue
+
+            # Only exit code 0 is a proof; a time-out or an error is not
+            print(f"prove: {mutant} at {size} size", flush=True)
+            with (folder / "eqy.log").open("w") as log:
+                process = subprocess.Popen(["eqy", "-j", str(args.jobs), "-f", job.name], cwd=folder,
+                                           stdout=log, stderr=subprocess.STDOUT,
+                                           start_new_session=True)
+                try:
+                    code = process.wait(timeout=args.limit)
+                except subprocess.TimeoutExpired:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                    code = "time-out"
+            state = "equivalent" if code == 0 else f"not proved ({code})"
+            failed += code != 0
+            print(f"prove: {mutant} at {size} size: {state}, log {folder.relative_to(ROOT)}/eqy.log",
+                  flush=True)
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_parser = commands.add_parser("draw")
+    draw_parser.add_argument("--add", type=int, default=0)
+    run_parser = commands.add_parser("run")
+    run_parser.add_argument("ids", nargs="*")
+    run_parser.add_argument("--units", nargs="*", default=None)
+    run_parser.add_argument("--tests", nargs="*", default=None)
+    run_parser.add_argument("--jobs", type=int, default=min(6, os.cpu_count() or 2))
+    run_parser.add_argument("--keep", action="store_true")
+    prove_parser = commands.add_parser("prove")
+    prove_parser.add_argument("ids", nargs="*")
+    prove_parser.add_argument("--sizes", nargs="+", default=["full", "proof"])
+    prove_parser.add_argument("--limit", type=int, default=1800)
+    prove_parser.add_argument("--jobs", type=int, default=min(6, os.cpu_count() or 2))
+    commands.add_parser("list")
+    commands.add_parser("lint-corr")
+    commands.add_parser("lint-detect")
+    args = parser.parse_args()
+
+    if args.command == "draw":
+        return draw(args)
+    if args.command == "run":
+        return run(args)
+    if args.command == "prove":
+        return prove(args)
+    if args.command == "lint-corr":
+        return lint_corr()
+    if args.command == "lint-detect":
+        return lint_detect()
+    for relative, number, kind, old, new in candidates():
+        print(f"{kind:7s} {relative}:{number}\t{old}\t{new}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
