@@ -67,6 +67,16 @@ $(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/n
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
 
+# Mutation testing of the units whose own testbenches catch their mutants
+MUTANT_UNITS ?= fpe corr detect assoc
+
+.PHONY: mutants mutants-prove
+mutants:
+	$(PYTHON) scripts/mutants.py run --units $(MUTANT_UNITS) --jobs $(JOBS)
+
+mutants-prove:
+	$(PYTHON) scripts/mutants.py prove --sizes proof
+
 # Cases too long for every run
 test-long:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --long
