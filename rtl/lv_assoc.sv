@@ -28,6 +28,7 @@ module lv_assoc #(
   localparam int unsigned MSG_BUFFER_DEPTH = 2;
   localparam int unsigned MSG_LEVEL_W = $clog2(MSG_BUFFER_DEPTH + 1);
   localparam int unsigned CLOSE_LEVEL_W = $clog2(N_CODES + 1);
+  localparam int unsigned PIECE_W = TAG_W / 3;
 
   // Fixed terms of the window limits, in samples
   localparam int unsigned GUARD_BASE = 2 * 8 + CABLE_RANGE_SAMPLES;
@@ -36,6 +37,15 @@ module lv_assoc #(
 
   typedef logic signed [TAG_W-1:0] tag_diff_t;
   typedef logic signed [OFFSET_W-1:0] offset_t;
+
+  // Tag difference in three pieces, the upper two for either borrow
+  typedef struct packed {
+    logic [PIECE_W-1:0] high;
+    logic [PIECE_W-1:0] high_less;
+    logic [PIECE_W:0]   mid;
+    logic [PIECE_W:0]   mid_less;
+    logic [PIECE_W:0]   low;
+  } split_diff_t;
 
   typedef struct packed {
     logic marker;
@@ -107,17 +117,16 @@ module lv_assoc #(
   tag_t a_gap_hi;
   offset_t a_ref_offset;
   logic [CH_W-1:0] a_ref_ch;
-  logic [GUARD_W-1:0] a_guard;
+  logic [CODE_LEN_W-1:0] a_len;
+  logic [W_DET_W-1:0] a_w_det;
   logic [LIMIT_W-1:0] a_window;
-  logic [LIMIT_W-1:0] a_extent;
-  logic [LIMIT_W-1:0] a_close;
 
   logic b_valid;
   op_t b_op;
   tag_t b_time;
-  tag_diff_t b_diff_time;
-  tag_diff_t b_diff_lo;
-  tag_diff_t b_diff_hi;
+  split_diff_t b_split_time;
+  split_diff_t b_split_lo;
+  split_diff_t b_split_hi;
   offset_t b_ref_offset;
   logic [CH_W-1:0] b_ref_ch;
   logic [GUARD_W-1:0] b_guard;
@@ -194,9 +203,6 @@ module lv_assoc #(
   logic [CH_W-1:0] issue_ref_ch;
   logic [CODE_LEN_W-1:0] issue_len;
   logic [WIN_W-1:0] issue_window;
-  logic [GUARD_W-1:0] issue_guard;
-  logic [LIMIT_W-1:0] issue_extent;
-  logic [LIMIT_W-1:0] issue_close;
 
   assign issue_open = win_open[issue_idx];
   assign issue_opening = !head_marker && !issue_open;
@@ -204,10 +210,6 @@ module lv_assoc #(
   assign issue_ref_ch = win_ref_ch[issue_idx];
   assign issue_len = cfg.code_len[issue_idx];
   assign issue_window = geom.window[issue_bank];
-  assign issue_guard = GUARD_W'({issue_len, 5'b0}) + GUARD_W'({cfg.w_det, 3'b0}) + GUARD_W'(GUARD_BASE);
-  assign issue_extent = LIMIT_W'(issue_window) + LIMIT_W'({issue_len, 5'b0}) + LIMIT_W'(EXTENT_BASE);
-  assign issue_close = LIMIT_W'(issue_window) + LIMIT_W'({issue_len, 6'b0})
-      + LIMIT_W'({cfg.w_det, 3'b0}) + LIMIT_W'(CLOSE_BASE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -259,14 +261,45 @@ module lv_assoc #(
       a_gap_hi <= head_marker ? head.gap_hi : last_hi;
       a_ref_offset <= win_offset[issue_idx][issue_ref_ch[CH_IDX_W-1:0]];
       a_ref_ch <= issue_ref_ch;
-      a_guard <= issue_guard;
+      a_len <= issue_len;
+      a_w_det <= cfg.w_det;
       a_window <= LIMIT_W'(issue_window);
-      a_extent <= issue_extent;
-      a_close <= issue_close;
     end
   end
 
-  // Stage B, differences from the anchor
+  // Stage B, differences from the anchor and the window limits
+  // Each difference is cut into 20-bit pieces, the upper two formed for
+  // either borrow, and stage C picks them. A 60-bit subtract does not fit the
+  // cycle.
+  function automatic split_diff_t split_diff(input tag_t a, input tag_t b);
+    logic [  PIECE_W:0] a_low;
+    logic [  PIECE_W:0] b_low;
+    logic [  PIECE_W:0] a_mid;
+    logic [  PIECE_W:0] b_mid;
+    logic [PIECE_W-1:0] a_high;
+    logic [PIECE_W-1:0] b_high;
+
+    a_low = {1'b0, a[0+:PIECE_W]};
+    b_low = {1'b0, b[0+:PIECE_W]};
+    a_mid = {1'b0, a[PIECE_W+:PIECE_W]};
+    b_mid = {1'b0, b[PIECE_W+:PIECE_W]};
+    a_high = a[TAG_W-1-:PIECE_W];
+    b_high = b[TAG_W-1-:PIECE_W];
+
+    split_diff.low = a_low - b_low;
+    split_diff.mid = a_mid - b_mid;
+    split_diff.mid_less = a_mid - b_mid - 1'b1;
+    split_diff.high = a_high - b_high;
+    split_diff.high_less = a_high - b_high - 1'b1;
+  endfunction
+
+  // Take the pieces by the borrows, the top bit of each lower piece
+  function automatic tag_diff_t join_diff(input split_diff_t d);
+    logic [PIECE_W:0] mid;
+    mid = d.low[PIECE_W] ? d.mid_less : d.mid;
+    return {mid[PIECE_W] ? d.high_less : d.high, mid[PIECE_W-1:0], d.low[PIECE_W-1:0]};
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       b_valid <= 1'b0;
@@ -279,25 +312,31 @@ module lv_assoc #(
     if (a_valid) begin
       b_op <= a_op;
       b_time <= a_time;
-      b_diff_time <= tag_diff(a_time, a_base);
-      b_diff_lo <= tag_diff(a_gap_lo, a_base);
-      b_diff_hi <= tag_diff(a_gap_hi, a_base);
+      b_split_time <= split_diff(a_time, a_base);
+      b_split_lo <= split_diff(a_gap_lo, a_base);
+      b_split_hi <= split_diff(a_gap_hi, a_base);
       b_ref_offset <= a_ref_offset;
       b_ref_ch <= a_ref_ch;
-      b_guard <= a_guard;
+      b_guard <= GUARD_W'({a_len, 5'b0}) + GUARD_W'({a_w_det, 3'b0}) + GUARD_W'(GUARD_BASE);
       b_window <= a_window;
-      b_extent <= a_extent;
-      b_close <= a_close;
+      b_extent <= a_window + LIMIT_W'({a_len, 5'b0}) + LIMIT_W'(EXTENT_BASE);
+      b_close <= a_window + LIMIT_W'({a_len, 6'b0}) + LIMIT_W'({a_w_det, 3'b0}) + LIMIT_W'(CLOSE_BASE);
     end
   end
 
   // Stage C, compare against the limits
+  tag_diff_t b_diff_time;
+  tag_diff_t b_diff_lo;
+  tag_diff_t b_diff_hi;
   tag_diff_t low_edge;
   tag_diff_t window_edge;
   tag_diff_t extent_edge;
   tag_diff_t close_edge;
   offset_t   b_offset;
 
+  assign b_diff_time = join_diff(b_split_time);
+  assign b_diff_lo = join_diff(b_split_lo);
+  assign b_diff_hi = join_diff(b_split_hi);
   assign low_edge = -tag_diff_t'({b_guard, {FRAC_W{1'b0}}});
   assign window_edge = tag_diff_t'({b_window, {FRAC_W{1'b0}}});
   assign extent_edge = tag_diff_t'({b_extent, {FRAC_W{1'b0}}});
