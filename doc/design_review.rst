@@ -5,8 +5,8 @@ The plan of the block was reviewed twice before design work by reviewers who
 had only the requirements and the plan. They worked concrete cases through it
 and reported only faults that they could show with a failing case. Each row
 below gives the case, its severity, the change made to the design and the
-test or run that covers it. A test named here is part of ``make test`` unless
-the row says that it is not built yet.
+test or run that covers it. A test named here is part of ``make test``,
+except those marked as long runs, which are part of ``make test-long``.
 
 First review
 ------------
@@ -29,12 +29,12 @@ First review
      - With an empty CFAR reference any nonzero sample crossed the threshold, so a 511-chip window opened on the ramp-in, closed before the peak and reported a partial-correlation lobe tens of milliseconds early.
      - high
      - An absolute floor, a detection window of ``4L + W_DET`` samples, a holdoff of ``4*L_max + W_DET`` by default, and association bounds widened to match. The energy gate of the second review also rejects ramp-in lobes.
-     - ``top_ping_63``; the 511-chip ping and the two-beacon offsets are not built yet
+     - ``top_ping_63``, ``top_ping_511`` (long run); ``top_two_beacons`` covers the 133 to 251 sample offsets and misses 2 us (a known issue)
    * - R3
      - All channels decimated on the same frame, so the DDC held a burst of eight channel-samples while the correlator needed 2,048 cycles for each, and the input stalled for five frame periods at the real rate.
      - high
      - Channel ch decimates on frames whose index is ch mod 8, so one channel-sample leaves per frame.
-     - real-rate run with eight 511-chip codes, not built yet
+     - ``top_realrate_8x511`` (long run): no frame late, every ping reported
    * - R4
      - A commit that waited for a cycle with no open window never applied under two interleaved beacons, and a queued job could be solved with a mix of old and new geometry.
      - high
@@ -49,7 +49,7 @@ First review
      - GAP was set only by discontinuities seen while the window was open, so a gap in the nearest channel's code before the first arrival, or in the farthest channel's code after the window, gave a VALID fix.
      - high
      - GAP is set by any discontinuity that overlaps the ping's extent, with marker times and tags on one time base.
-     - association unit test (GAP from the last discontinuity and from a marker); top-level gap cases not built yet
+     - association unit test (GAP from the last discontinuity and from a marker), ``top_gap_near``, ``top_gap_far``
    * - R7
      - Eight windows closing together, followed by eight aborts, put sixteen full solves inside one T_FIX, so records left LATE and the job queue stalled the input.
      - high
@@ -59,12 +59,12 @@ First review
      - In a 1 km field with 2 m of height spread, plain binary32 residuals give 4 to 13 mm of vertical error.
      - high
      - The last Taylor iteration forms compensated residuals from exactly loaded coordinates and range differences.
-     - solver accuracy over fields with small height spread, run by the assembler check
+     - solver accuracy over fields with 2 to 200 m of height spread in ``unit_solver_program``
    * - R9
      - The operation count gave a solve of about 2,370 cycles against a budget of 2,300.
      - medium
      - T_SOLVE is at most 2,400 cycles, absent channels are copies of the reference, and divide and square root issue beside the FMA.
-     - T_SOLVE printed by the assembler and asserted in the solver checker
+     - T_SOLVE of 2,347 cycles, printed by the assembler and asserted by the solver checker in every top-level case
    * - R10
      - An 18-bit baseband with a fixed scale cannot hold a 24-bit input, and a 0 dB ping over a 10 LSB noise floor rounds to zero.
      - medium
@@ -87,7 +87,7 @@ Second review
      - Two 511-chip beacons at equal level, the second starting 40 ms after the first. The first beacon's opening chip gives the second code's correlator a lobe far above the noise while the CFAR history still holds noise, so the second detector opens, closes before its own peak and holds off across it.
      - high
      - The correlator also sums the signal energy over each code's span. A window opens only when the power reaches ``4L * energy / 2**GATE_SHIFT`` as well as the CFAR threshold and floor.
-     - detector unit test (gate decides); the two-beacon top-level case is not built yet
+     - detector unit test (gate decides); ``top_two_beacons`` reports every ping, but its arrival times miss 2 us (a known issue)
    * - S2
      - After a reset in mid-ping the epoch counter restarts at the same value, so detector RAM entries from before the reset matched the new epoch and continued their windows.
      - high
@@ -97,7 +97,7 @@ Second review
      - A gap of 140,000 frames inside a ping with a 128,000-sample window was marked only on the frame after it, which lay outside the ping's extent, so the fix stayed VALID.
      - high
      - Each discontinuity carries the interval from the last accepted index to the new one, and GAP is set when the interval overlaps the extent.
-     - association unit test (interval overlap)
+     - association unit test (interval overlap), ``top_gap_near``, ``top_gap_far``
    * - S4
      - With an 18-bit baseband, a shift that keeps a 16 LSB noise floor above zero clips a full-scale ping by 30 dB, and the clipped chips no longer carry sub-sample timing.
      - high
@@ -112,4 +112,4 @@ Second review
      - After a long gap, each detector window left open across it closed separately and opened its own association window, giving up to eight FEW records for one ping and more solves than T_FIX allows.
      - high
      - A discontinuity ends every open detector window and holdoff at the next update, and progress markers hold back the time until every channel has been updated after the gap.
-     - detector unit test (cut window, held marker)
+     - detector unit test (cut window, held marker), ``top_gap_near``, ``top_gap_far``
