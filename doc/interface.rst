@@ -110,7 +110,8 @@ The registers are 32 bits wide at word addresses. Reads and writes of any
 address not listed answer PSLVERR, as does a write to a read-only register.
 ``pready`` is high in the access phase of every transfer, so every access
 takes two cycles. Write strobes select the bytes that are written. A rejected
-write changes nothing.
+write changes nothing. Bits outside the listed fields read 0 and ignore
+writes.
 
 Registers fall into three classes:
 
@@ -186,7 +187,9 @@ is current. You must commit once before the first ping.
 Interrupt
 ~~~~~~~~~
 
-``irq`` is the OR of the causes in IRQ_STATUS masked by IRQ_ENABLE.
+``irq`` is the OR of the causes in IRQ_STATUS masked by IRQ_ENABLE. It is
+driven from a register, so it follows a change of IRQ_STATUS, IRQ_ENABLE or
+IRQ_THRESHOLD one cycle later.
 
 =====  ========  ======  ============================================================================
 bit    name      kind    raised by

@@ -50,10 +50,12 @@ TOP_CASES = [
     "multipath",
     "two_beacons",
     "full_scale",
+    "regs_map",
+    "irq_queue",
 ]
 
 # Cases that run for tens of minutes, outside the regular run (make test-long)
-LONG_CASES = ["ping_511", "realrate_8x511"]
+LONG_CASES = ["ping_511", "realrate_8x511", "commit_1km"]
 
 TIMEOUT_SECONDS = 3000
 

@@ -33,7 +33,11 @@ module lv_tb_apb (
     ACCESS_POLL,
     ACCESS_RESET,
     ACCESS_IDLE,
-    ACCESS_RECORDS
+    ACCESS_RECORDS,
+    ACCESS_STROBE,
+    ACCESS_WRITE_ERROR,
+    ACCESS_READ_ERROR,
+    ACCESS_IRQ
   } access_kind_e;
 
   typedef struct {
@@ -42,13 +46,23 @@ module lv_tb_apb (
     logic [11:0]  addr;
     logic [31:0]  data;
     logic [31:0]  mask;
+    logic [3:0]   strobe;
     int unsigned  count;
     int unsigned  extra_frames;
   } access_t;
 
+  localparam logic [11:0] CTRL_ADDR = 12'h004;
+  localparam int unsigned COMMIT_BIT = 1;
+
   access_t script[$];
   int unsigned position;
   longint unsigned waiting_cycles;
+  longint unsigned block_cycle;
+  int fd_log;
+
+  // The interrupt is not a port of this model, so it is taken from the testbench top
+  logic irq;
+  assign irq = lv_tb.irq;
 
   // Load script
   task automatic load(input string path);
@@ -59,11 +73,16 @@ module lv_tb_apb (
     logic [11:0] addr;
     logic [31:0] data;
     logic [31:0] mask;
+    logic [3:0] strobe;
     int unsigned count;
     int unsigned extra;
     access_t access;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "apb: cannot open %s", path);
+
+    // Log commits and polls beside the script, as apb.log for apb.txt
+    fd_log = $fopen({path.substr(0, path.len() - 5), ".log"}, "w");
+    if (fd_log == 0) $fatal(1, "apb: cannot write the log beside %s", path);
     waiting_cycles = 0;
     while ($fgets(
         line, fd
@@ -74,6 +93,7 @@ module lv_tb_apb (
       access.data = '0;
       access.mask = '0;
       access.addr = '0;
+      access.strobe = 4'hF;
       access.count = 0;
       access.extra_frames = 0;
       if (kind == "W") begin
@@ -82,6 +102,31 @@ module lv_tb_apb (
         access.kind = ACCESS_WRITE;
         access.addr = addr;
         access.data = data;
+      end else if (kind == "S") begin
+        if ($sscanf(line, "%d %s %h %h %h", after, kind, addr, data, strobe) != 5)
+          $fatal(1, "apb: malformed strobe write '%s'", line);
+        access.kind   = ACCESS_STROBE;
+        access.addr   = addr;
+        access.data   = data;
+        access.strobe = strobe;
+      end else if (kind == "E") begin
+        strobe = 4'hF;
+        if ($sscanf(line, "%d %s %h %h %h", after, kind, addr, data, strobe) < 4)
+          $fatal(1, "apb: malformed refused write '%s'", line);
+        access.kind   = ACCESS_WRITE_ERROR;
+        access.addr   = addr;
+        access.data   = data;
+        access.strobe = strobe;
+      end else if (kind == "F") begin
+        if ($sscanf(line, "%d %s %h", after, kind, addr) != 3)
+          $fatal(1, "apb: malformed refused read '%s'", line);
+        access.kind = ACCESS_READ_ERROR;
+        access.addr = addr;
+      end else if (kind == "Q") begin
+        if ($sscanf(line, "%d %s %d", after, kind, count) != 3 || count > 1)
+          $fatal(1, "apb: malformed interrupt check '%s'", line);
+        access.kind  = ACCESS_IRQ;
+        access.count = count;
       end else if (kind == "R") begin
         if ($sscanf(line, "%d %s %h %h %h", after, kind, addr, data, mask) != 5)
           $fatal(1, "apb: malformed read '%s'", line);
@@ -93,10 +138,13 @@ module lv_tb_apb (
         access.kind = ACCESS_POLL;
         access.addr = 12'h008;
       end else if (kind == "X") begin
-        // The optional last field lets frames through in the first cycle after the reset
+        // The optional last field lets frames through in the first cycle after the reset. The
+        // simulator's $sscanf answers -1 when the line ends before the last field, so it is read
+        // on its own.
         extra = 0;
-        if ($sscanf(line, "%d %s %d %d", after, kind, count, extra) < 3 || count == 0)
+        if ($sscanf(line, "%d %s %d", after, kind, count) != 3 || count == 0)
           $fatal(1, "apb: malformed reset '%s'", line);
+        void'($sscanf(line, "%d %s %d %d", after, kind, count, extra));
         access.kind = ACCESS_RESET;
         access.count = count;
         access.extra_frames = extra;
@@ -153,8 +201,20 @@ module lv_tb_apb (
   endfunction
 
   function automatic bit is_transfer(input access_kind_e kind);
-    return kind == ACCESS_WRITE || kind == ACCESS_READ || kind == ACCESS_POLL;
+    return kind == ACCESS_WRITE || kind == ACCESS_READ || kind == ACCESS_POLL
+        || kind == ACCESS_STROBE || kind == ACCESS_WRITE_ERROR || kind == ACCESS_READ_ERROR;
   endfunction
+
+  function automatic bit is_write(input access_kind_e kind);
+    return kind == ACCESS_WRITE || kind == ACCESS_STROBE || kind == ACCESS_WRITE_ERROR;
+  endfunction
+
+  function automatic logic [3:0] strobe_of(input access_t access);
+    return is_write(access.kind) ? access.strobe : 4'h0;
+  endfunction
+
+  // Count cycles since the end of the last block reset, like the block's own counter
+  always_ff @(posedge clk) block_cycle <= (rst_n === 1'b1) ? block_cycle + 1 : 0;
 
   // Step through the script one transfer at a time
   always_ff @(posedge clk) begin
@@ -198,11 +258,19 @@ module lv_tb_apb (
                 countdown <= script[position].count;
                 phase <= PHASE_WAIT;
               end
+              ACCESS_IRQ: begin
+                if (irq !== script[position].count[0]) begin
+                  $display("apb: ERROR irq is %b after %0d frames, expected %0d", irq,
+                           frames_accepted, script[position].count);
+                  errors <= errors + 1;
+                end
+                position <= position + 1;
+              end
               default: begin
                 paddr  <= script[position].addr;
-                pwrite <= script[position].kind == ACCESS_WRITE;
+                pwrite <= is_write(script[position].kind);
                 pwdata <= script[position].data;
-                pstrb  <= script[position].kind == ACCESS_WRITE ? 4'hF : 4'h0;
+                pstrb  <= strobe_of(script[position]);
                 psel   <= 1'b1;
                 phase  <= PHASE_SETUP;
               end
@@ -220,9 +288,9 @@ module lv_tb_apb (
             release_limit <= frames_accepted + script[position].extra_frames;
             if (due(position + 1) && is_transfer(script[position+1].kind)) begin
               paddr  <= script[position+1].addr;
-              pwrite <= script[position+1].kind == ACCESS_WRITE;
+              pwrite <= is_write(script[position+1].kind);
               pwdata <= script[position+1].data;
-              pstrb  <= script[position+1].kind == ACCESS_WRITE ? 4'hF : 4'h0;
+              pstrb  <= strobe_of(script[position+1]);
               psel   <= 1'b1;
               phase  <= PHASE_SETUP;
             end else begin
@@ -254,9 +322,28 @@ module lv_tb_apb (
             pwrite <= 1'b0;
             phase <= PHASE_IDLE;
             unique case (script[position].kind)
-              ACCESS_WRITE: begin
+              ACCESS_WRITE, ACCESS_STROBE: begin
                 if (pslverr) begin
-                  $display("apb: ERROR write %03h <= %08h answered PSLVERR", paddr, pwdata);
+                  $display("apb: ERROR write %03h <= %08h strobe %h answered PSLVERR", paddr,
+                           pwdata, pstrb);
+                  errors <= errors + 1;
+                end else if (paddr == CTRL_ADDR && pwdata[COMMIT_BIT] && pstrb[0]) begin
+                  $fdisplay(fd_log, "commit_cycle %0d", block_cycle);
+                  $fflush(fd_log);
+                end
+                position <= position + 1;
+              end
+              ACCESS_WRITE_ERROR: begin
+                if (!pslverr) begin
+                  $display("apb: ERROR write %03h <= %08h strobe %h answered without PSLVERR",
+                           paddr, pwdata, pstrb);
+                  errors <= errors + 1;
+                end
+                position <= position + 1;
+              end
+              ACCESS_READ_ERROR: begin
+                if (!pslverr) begin
+                  $display("apb: ERROR read %03h = %08h answered without PSLVERR", paddr, prdata);
                   errors <= errors + 1;
                 end
                 position <= position + 1;
@@ -273,6 +360,10 @@ module lv_tb_apb (
               default: begin
                 if (pslverr) errors <= errors + 1;
                 if (pslverr || !prdata[1]) position <= position + 1;
+                if (!pslverr && !prdata[1]) begin
+                  $fdisplay(fd_log, "poll_cycle %0d", block_cycle);
+                  $fflush(fd_log);
+                end
               end
             endcase
           end

@@ -319,6 +319,11 @@ def drain_cycles(definition, frames):
 def build(name, out_dir):
     definition = load_definition(name)
 
+    # The register map case sends quiet frames and checks registers only
+    if definition.get("kind") == "register_map":
+        from . import regmap
+        return regmap.build(name, definition, out_dir)
+
     # Cases with mode changes, resets or output stalls take the timeline model
     from . import timeline
     if timeline.uses_timeline(definition):

@@ -155,6 +155,49 @@ def check_resets(tally, model, sim):
         print(f"measured longest input stall {seen} cycles")
 
 
+def read_apb_log(path):
+    values = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            parts = line.split()
+            if len(parts) == 2 and parts[1].isdigit():
+                values.setdefault(parts[0], []).append(int(parts[1]))
+    return values
+
+
+def check_commits(tally, model, sim, folder):
+    # A commit that found both banks in use must be current within T_FIX of the close that freed its bank
+    checks = model.get("commit_checks")
+    if not checks:
+        return
+    print("commits that wait for a window", flush=True)
+    log = read_apb_log(folder / "apb.log")
+    commits = log.get("commit_cycle", [])
+    polls = log.get("poll_cycle", [])
+    closes = sim.get("close_cycle", [])
+    offers = sim.get("first_offer_cycle", [])
+    t_fix = int(model.get("t_fix", 20000))
+    for entry in checks:
+        number = entry["commit"]
+        freed_by = entry["freed_by"]
+        logged = number < len(commits) and number < len(polls) and freed_by < len(closes)
+        tally.check(logged, f"commit {number}, its poll and the close of job {freed_by} are logged")
+        if not logged:
+            continue
+        commit = commits[number]
+        poll = polls[number]
+        close = closes[freed_by]
+        tally.check(commit < close, f"commit {number} written at cycle {commit}, while job {freed_by} still held "
+                    f"bank {entry['bank']} until cycle {close}")
+        tally.check(poll - close <= t_fix, f"commit {number} current by cycle {poll}, {poll - close} cycles after "
+                    f"the close that freed its bank (limit {t_fix})")
+        print(f"measured commit {number} written to current within {poll - commit} cycles")
+        first = entry.get("first_record")
+        if first is not None and first < len(offers):
+            print(f"measured commit {number} written to the first record in bank {entry['bank']} "
+                  f"{offers[first] - commit} cycles")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Check a simulated case against the model and the truth.")
     parser.add_argument("folder")
@@ -194,7 +237,7 @@ def main(argv=None):
 
     # Compare records bit for bit
     print("records against the model", flush=True)
-    tally.check(len(expected) > 0 and len(expected) % beats == 0,
+    tally.check((len(expected) > 0 or not pings) and len(expected) % beats == 0,
                 f"{len(expected) // beats} whole records expected")
     tally.check(len(received) % beats == 0, f"{len(received)} beats received, whole records")
     tally.check(len(received) == len(expected),
@@ -278,6 +321,7 @@ def main(argv=None):
     check_records_extra(tally, model, entries)
     check_latency(tally, model, sim, len(entries))
     check_resets(tally, model, sim)
+    check_commits(tally, model, sim, folder)
 
     # Compare the rms arrival error with the float64 front end
     if "float_reference" in model:

@@ -6,7 +6,7 @@ import pathlib
 
 import numpy as np
 
-from . import assoc, cases, frontend, record, signal, solver
+from . import assoc, cases, frontend, record, regmap, signal, solver
 
 T_FIX = 20000
 FIX_DEPTH = 16
@@ -257,8 +257,23 @@ class TimelineAssociation(assoc.Association):
         super().__init__(config, bank)
         self.timeline = timeline
         self.marks = []
+        self.waiting = None
+        self.freed_at = None
+
+    def take_waiting(self, position):
+        # A commit that waits for open windows applies once the job of the last one has been solved
+        if self.waiting is None or self.freed_at is None:
+            return
+        if position >= self.freed_at + SOLVE_UNSURE_FRAMES:
+            self.bank = self.waiting
+            self.waiting = None
+        else:
+            self.timeline.problems.append(f"window opening at frame {position} is too near the close at frame "
+                                          f"{self.freed_at}, which frees the bank of a waiting commit")
 
     def on_arrival(self, message):
+        if message["code"] not in self.windows:
+            self.take_waiting(message["position"])
         before = set(self.windows)
         dropped = self.arr_dropped
         super().on_arrival(message)
@@ -274,6 +289,13 @@ class TimelineAssociation(assoc.Association):
         self.jobs[-1]["geometry"] = window.bank
         if not aborted:
             self.marks.append(("close", position, window.code))
+        waiting = self.waiting
+        # The window that closes may still be listed as open here
+        if waiting is not None and not any(other is not window and other.bank.number == waiting.number
+                                           for other in self.windows.values()):
+            self.freed_at = position
+            waiting.event["_freed_at"] = position
+            waiting.event["_freed_by"] = len(self.jobs) - 1
 
     def abort(self, codes, position):
         for code in sorted(codes):
@@ -312,8 +334,14 @@ class TimelineAssociation(assoc.Association):
             target = 1 - self.bank.number
             event["_pending"] = self.bank_in_use(target, position)
             geom, speed, aperture = quantized_geometry(event["commit"])
-            self.bank = assoc.Bank(target, geom, aperture, speed)
-            event["_bank"] = self.bank
+            bank = assoc.Bank(target, geom, aperture, speed)
+            event["_bank"] = bank
+            if any(window.bank.number == target for window in self.windows.values()):
+                bank.event = event
+                self.waiting = bank
+                self.freed_at = None
+            else:
+                self.bank = bank
 
 
 def mute(samples, channels):
@@ -346,6 +374,7 @@ def apb_script(timeline, config, scene, frames):
             read(after, cases.REG_COUNTERS + 4 * slot, value)
 
     records_before = 0
+    deferred = []
     for segment in timeline.segments:
         start = segment.first
         if segment.number > 0:
@@ -387,10 +416,19 @@ def apb_script(timeline, config, scene, frames):
                 write(after, cases.REG_CTRL, int(run) | 2)
                 if event["_pending"]:
                     read(after, cases.REG_STATUS, cases.STATUS_PENDING, cases.STATUS_PENDING)
-                lines.append(f"{after} P")
                 bank = event["_bank"].number
-                read(after, cases.REG_STATUS, bank << cases.STATUS_BANK_SHIFT,
-                     cases.STATUS_PENDING | 1 << cases.STATUS_BANK_SHIFT)
+                # A commit that waits for a window to close is polled later, because frames are held
+                # back while a poll runs
+                poll = int(event.get("poll_frame", after))
+                freed = event.get("_freed_at")
+                if poll != after and (freed is None or poll < freed + SOLVE_FRAMES):
+                    raise ValueError(f"the poll at frame {poll} comes before the commit of frame {after} can apply")
+                polled = [f"{poll} P", f"{poll} R {cases.REG_STATUS:03x} {bank << cases.STATUS_BANK_SHIFT:08x} "
+                          f"{cases.STATUS_PENDING | 1 << cases.STATUS_BANK_SHIFT:08x}"]
+                if poll == after:
+                    lines.extend(polled)
+                else:
+                    deferred.extend(polled)
         records_before += len(segment.records)
         if segment.number + 1 < len(timeline.segments):
             reset = timeline.resets[segment.number]
@@ -401,7 +439,42 @@ def apb_script(timeline, config, scene, frames):
             lines.append(f"{segment.end} X {int(reset['reset'])} {int(reset.get('offer_frames', 0))}")
         else:
             counters(frames, segment)
+
+    lines = regmap.merge_lines(lines, deferred)
+
+    # Add the interrupt checks of a single-segment case
+    settings = timeline.definition.get("irq_checks")
+    if settings:
+        if len(timeline.segments) != 1:
+            raise ValueError("interrupt checks need a case without resets")
+        extra, problems = regmap.queue_lines(settings, timeline.segments[0], frames)
+        for text in problems:
+            print(f"case problem: {text}", flush=True)
+        if problems:
+            raise ValueError(f"{len(problems)} problems in the interrupt checks")
+        lines = regmap.merge_lines(lines, extra)
     return lines
+
+
+def commit_checks(timeline):
+    # For each commit that waited for a window, the job that freed its bank and the first record that used it
+    if len(timeline.segments) != 1:
+        return []
+    segment = timeline.segments[0]
+    out = []
+    commits = [event for event in segment.events if "commit" in event]
+    for number, event in enumerate(commits, 1):
+        if "_freed_by" not in event:
+            continue
+        users = [index for index, job in enumerate(segment.jobs) if job["geometry"] is event["_bank"]]
+        out.append({
+            "commit": number,
+            "frame": event["frame"],
+            "freed_by": event["_freed_by"],
+            "first_record": users[0] if users else None,
+            "bank": event["_bank"].number,
+        })
+    return out
 
 
 def segment_counters(segment):
@@ -510,6 +583,9 @@ def build(name, definition, out):
         "records": [record.unpack(entry) for entry in beats],
         "arrival_errors_us": cases.arrival_errors([m for m in messages if not m.get("dropped")], truth),
     }
+    commits = commit_checks(timeline)
+    if commits:
+        model["commit_checks"] = commits
     (out / "model.json").write_text(json.dumps(model, indent=1))
     print(f"wrote {out}: {frames} frames, {len(beats)} records in {len(timeline.segments)} segments", flush=True)
     return 0
