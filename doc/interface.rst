@@ -179,7 +179,11 @@ it, and then makes that bank current. The first commit after reset therefore
 fills bank 1. A window uses the bank that
 was current when it opened, until its record has been built. While both banks
 are in use, the commit waits and STATUS.GEOM_PENDING is high. A COMMIT
-written while one is pending is merged into it. Each commit
+written while one is pending is merged into it. A window takes the bank that
+is current in the cycle in which its opening arrival enters association, so
+when a commit makes the other bank current in that same cycle, the window
+keeps the old bank and the commit applies to windows opened later. A commit
+never writes the bank of such a window, because that bank is still current. Each commit
 also computes the bank's association window (see the datapath specification),
 which takes at most 64 cycles. STATUS.GEOM_PENDING stays high until the bank
 is current. You must commit once before the first ping.
