@@ -77,6 +77,25 @@ mutants:
 mutants-prove:
 	$(PYTHON) scripts/mutants.py prove --sizes proof
 
+# Formal proofs at the proof parameters
+SBY ?= sby
+FORMAL_TASKS := order:ingest order:ddc order:corr order:cover window:prove \
+	latency:prove latency:cover queue:prove queue:cover
+
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	@for item in $(FORMAL_TASKS); do \
+		proof=$${item%%:*}; task=$${item##*:}; \
+		log=$(BUILD)/formal/$${proof}_$$task.log; \
+		echo "formal: $$proof $$task"; \
+		if ! $(SBY) -f formal/$$proof.sby -d $(BUILD)/formal/$${proof}_$$task $$task > $$log 2>&1; then \
+			tail -5 $$log; echo "formal: $$proof $$task did not pass"; exit 1; \
+		fi; \
+		grep -h "DONE" $$log | tail -1; \
+	done
+	@echo "formal: passed"
+
 # Cases too long for every run
 test-long:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --long

@@ -311,3 +311,60 @@ bind lv_solve lv_solve_checker #(
     .long_op(fpe.long_op.op),
     .solve_busy(geom.solve_busy)
 );
+
+bind lv_top lv_prop_order #(
+    .N_CH(N_CH),
+    .N_CODES(N_CODES)
+) u_prop_order (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axis_tvalid(s_axis_tvalid),
+    .s_axis_tready(s_axis_tready),
+    .frame_index(s_axis_tdata[lv_pkg::INDEX_W-1:0]),
+    .run(cfg.run),
+    .corr_valid(corr.valid),
+    .corr_ready(corr.ready),
+    .corr_data(corr.data)
+);
+
+bind lv_detect lv_prop_window #(
+    .N_CH(N_CH),
+    .N_CODES(N_CODES)
+) u_prop_window (
+    .clk(clk),
+    .rst_n(rst_n),
+    .state_write(state_write),
+    .push_arrival(push_arrival),
+    .write_det(s3_det),
+    .written_state(s3_next),
+    .arrival_code(arrival_msg.code),
+    .arrival_ch(arrival_msg.ch),
+    .det_valid(det_valid),
+    .code_len(code_len),
+    .w_det(cfg.w_det)
+);
+
+bind lv_solve lv_prop_latency #(
+    .T_SOLVE(T_SOLVE),
+    .T_ABORT(T_ABORT)
+) u_prop_latency (
+    .clk(clk),
+    .rst_n(rst_n),
+    .jobs_valid(jobs.valid),
+    .jobs_ready(jobs.ready),
+    .jobs_aborted(jobs.data.flags.aborted),
+    .fixes_valid(fixes.valid),
+    .fixes_ready(fixes.ready)
+);
+
+bind lv_regs lv_prop_queue u_prop_queue (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fixes_valid(fixes.valid),
+    .fixes_ready(fixes.ready),
+    .fixes_data(fixes.data),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast(m_axis_tlast)
+);

@@ -55,6 +55,7 @@ the solver program in `doc/solver.rst`. Software uses
 make lint       # Verilator -Wall and slang at full and proof size
 make elab       # synthesis read of the whole design: latches, loops, drivers
 make test       # unit testbenches and top-level cases against the model
+make formal     # SymbiYosys proofs at the proof parameters
 make coverage   # the same tests with line and branch coverage of the RTL
 make mutants    # planted faults in the units with their own testbenches
 make test-long  # top-level cases that take tens of minutes
@@ -62,7 +63,7 @@ make synth      # synthesis and timing at the ASAP7 slow corner
 ```
 
 `bash .ci/run` installs the Python packages it needs and runs lint, elab,
-test, coverage and mutants. The RTL file list is `rtl/lv_top.f`, and the
+formal, test, coverage and mutants. The RTL file list is `rtl/lv_top.f`, and the
 simulation models of the ASAP7 memory macros are listed in
 `rtl/sim/macros.f`. The tools that run each step, and their versions, are
 listed in `tools/README.rst`, and the timing constraints are in `syn/`.
@@ -93,6 +94,7 @@ printed by `make test`.
 | detector, cycles per update | 16.0 | 32 | `make test` (unit_detect_full) |
 | line and branch coverage of the RTL | 99.4 % of lines, 99.0 % of branches | 90 % | `make coverage` |
 | mutants killed, units with their own testbenches | 15 of 15 run; 1 row proved equivalent, 1 waived, 1 does not build, 2 lines rewritten | all | `make mutants` |
+| frames processed once per code in index order; one arrival per detector window, closed within its bound; solver done a fixed number of cycles after start; no fix lost or duplicated under backpressure | proved unbounded by k-induction (k = 3 to 16) at 2 channels, 2 codes, 8 taps | proved | `make formal` |
 | synthesis, ASAP7 slow corner at 450 MHz | 182,941 cells, 89,314 um2; worst slack +36.1 ps by the layout estimate, -122.2 ps in the netlist | no negative slack | `make synth` |
 
 ## Known issues
@@ -136,6 +138,10 @@ lies in the algorithm as specified.
   (reset right after a complete frame) and m25 (the DDC at two channels)
   survive and need new tests. m20 in the solver is waived because the changed
   loop counter runs the same three passes.
+- The proofs cut parts of the datapath (the detector's CFAR decision and
+  divider, the engine's outputs, the links in front of the DDC and the
+  correlator), as `formal/README.rst` lists, and prove no liveness. A cover
+  run cannot reach a solved record, an armed detector or a full fix queue.
 - The counters reflect an accepted frame about 200 to 300 cycles after its
   handshake, and the specification gives no latency for them.
 - The close cycle of a job is taken from the design's own stamp at the job
