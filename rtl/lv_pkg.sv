@@ -163,7 +163,7 @@ package lv_pkg;
   // Detector to association
   typedef enum logic {
     MSG_ARRIVAL = 1'b0,
-    MSG_MARKER = 1'b1
+    MSG_MARKER  = 1'b1
   } det_kind_e;
 
   typedef struct packed {
@@ -227,18 +227,18 @@ package lv_pkg;
   localparam int unsigned FPE_LONG_LATENCY = 16;
 
   typedef enum logic [3:0] {
-    FOP_NOP = 4'd0,
-    FOP_FMA = 4'd1,
-    FOP_ADD = 4'd2,
-    FOP_MUL = 4'd3,
-    FOP_CVT = 4'd4,
-    FOP_LDX = 4'd5,
-    FOP_CMP = 4'd6,
-    FOP_SEL = 4'd7,
-    FOP_ABS = 4'd8,
-    FOP_NEG = 4'd9,
+    FOP_NOP  = 4'd0,
+    FOP_FMA  = 4'd1,
+    FOP_ADD  = 4'd2,
+    FOP_MUL  = 4'd3,
+    FOP_CVT  = 4'd4,
+    FOP_LDX  = 4'd5,
+    FOP_CMP  = 4'd6,
+    FOP_SEL  = 4'd7,
+    FOP_ABS  = 4'd8,
+    FOP_NEG  = 4'd9,
     FOP_CPYS = 4'd10,
-    FOP_MOV = 4'd11
+    FOP_MOV  = 4'd11
   } fpe_op_e;
 
   typedef enum logic [1:0] {
@@ -249,8 +249,8 @@ package lv_pkg;
   } fpe_cmp_e;
 
   typedef enum logic [1:0] {
-    FLONG_NOP = 2'd0,
-    FLONG_DIV = 2'd1,
+    FLONG_NOP  = 2'd0,
+    FLONG_DIV  = 2'd1,
     FLONG_SQRT = 2'd2
   } fpe_long_e;
 
