@@ -93,7 +93,7 @@ printed by `make test`.
 | correlator, one channel-sample at 511 chips | 2,045 cycles | at most 2,048 | `make test` (unit_corr) |
 | detector, cycles per update | 16.0 | 32 | `make test` (unit_detect_full) |
 | line and branch coverage of the RTL, generated tables excluded | 99.7 % of 4,054 lines, 99.8 % of 1,822 branches | 90 % | `make coverage` |
-| mutants killed, units with their own testbenches | 15 of 15 run; 1 row proved equivalent, 1 waived, 1 does not build, 2 lines rewritten | all | `make mutants` |
+| mutants killed, units with their own testbenches | 13 of 13 run; 1 row proved equivalent, 1 waived, 1 does not build, 2 lines rewritten | all | `make mutants` |
 | frames processed once per code in index order; one arrival per detector window, closed within its bound; solver done a fixed number of cycles after start; no fix lost or duplicated under backpressure | proved unbounded by k-induction (k = 3 to 16) at 2 channels, 2 codes, 8 taps | proved | `make formal` |
 | synthesis, ASAP7 slow corner at 450 MHz | 182,941 cells, 89,314 um2; worst slack +36.1 ps by the layout estimate, -122.2 ps in the netlist | no negative slack | `make synth` |
 
