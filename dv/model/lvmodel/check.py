@@ -14,18 +14,26 @@ FRAC = 4096.0
 
 
 class Tally:
+    """Counts checks by name, so that a known issue can excuse one named check."""
+
     def __init__(self):
         self.passed = 0
         self.failed = 0
+        self.failed_kinds = {}
 
-    def check(self, ok, text):
+    def check(self, ok, text, kind="general"):
         if ok:
             self.passed += 1
             print(f"  ok    {text}", flush=True)
         else:
             self.failed += 1
-            print(f"  FAIL  {text}", flush=True)
+            self.failed_kinds[kind] = self.failed_kinds.get(kind, 0) + 1
+            print(f"  FAIL  [{kind}] {text}", flush=True)
         return ok
+
+    def write(self, path):
+        lines = [f"{kind} {count}" for kind, count in sorted(self.failed_kinds.items())]
+        path.write_text("".join(line + "\n" for line in lines))
 
 
 SIM_KEYS = ("records", "mismatches", "apb_errors")
@@ -290,7 +298,7 @@ def main(argv=None):
             continue
         tally.check(worst <= want["arrival_us"],
                     f"record {number} ping {ping['ping']} worst channel error {worst:.3f} us "
-                    f"(limit {want['arrival_us']} us)")
+                    f"(limit {want['arrival_us']} us)", kind="arrival_bound")
 
     # Check fixes against the float64 solve, where the record is expected to hold one
     worst_fix = None
@@ -331,6 +339,7 @@ def main(argv=None):
     if worst_fix is not None:
         print(f"measured worst fix error {worst_fix:.3f} mm against float64")
     print(f"{tally.passed} passed, {tally.failed} failed")
+    tally.write(folder / "failed_checks.txt")
     return 1 if tally.failed else 0
 
 
