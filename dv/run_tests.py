@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import subprocess
 import sys
 import time
@@ -28,6 +29,7 @@ UNIT_TESTS = {
 
 # Top-level cases, each a definition in dv/tests/cases
 TOP_CASES = [
+    "ping_511",
     "ping_63",
     "sweep_63",
     "close_burst",
@@ -55,43 +57,124 @@ TOP_CASES = [
 ]
 
 # Cases that run for tens of minutes, outside the regular run (make test-long)
-LONG_CASES = ["ping_511", "realrate_8x511", "commit_1km"]
+LONG_CASES = ["realrate_8x511", "commit_1km"]
+
+# Tests started ahead of the rest because they take the longest
+FIRST = ["top_ping_511"]
 
 TIMEOUT_SECONDS = 3000
 
 
 def read_known_issues():
+    # Each entry excuses one named check of one test: test, check, reason
     known = {}
     path = ROOT / "dv" / "tests" / "known_issues.txt"
     if path.exists():
-        for line in path.read_text().splitlines():
+        for number, line in enumerate(path.read_text().splitlines(), 1):
             line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                known[name] = reason.strip()
+            if not line or line.startswith("#"):
+                continue
+            parts = line.split(None, 2)
+            if len(parts) < 3:
+                raise ValueError(f"{path.name} line {number} does not give a test, a check and a reason")
+            known.setdefault(parts[0], {})[parts[1]] = parts[2]
     return known
 
 
+def run_command(command, env, log):
+    log.write(f"$ {command}\n")
+    log.flush()
+    try:
+        result = subprocess.run(command, shell=True, cwd=ROOT, env=env, stdout=log,
+                                stderr=subprocess.STDOUT, timeout=TIMEOUT_SECONDS)
+    except subprocess.TimeoutExpired:
+        log.write(f"time-out after {TIMEOUT_SECONDS} s\n")
+        return "timeout"
+    if result.returncode != 0:
+        log.write(f"exit code {result.returncode}\n")
+    return result.returncode
+
+
 def run_commands(name, commands, env_extra=None):
+    # Run a unit test: every command must exit with 0
     env = dict(os.environ)
     if env_extra:
         env.update(env_extra)
-    log_path = LOGS / f"{name}.log"
     start = time.monotonic()
-    with log_path.open("w") as log:
+    with (LOGS / f"{name}.log").open("w") as log:
         for command in commands:
-            log.write(f"$ {command}\n")
-            log.flush()
-            try:
-                result = subprocess.run(command, shell=True, cwd=ROOT, env=env, stdout=log,
-                                        stderr=subprocess.STDOUT, timeout=TIMEOUT_SECONDS)
-            except subprocess.TimeoutExpired:
-                log.write(f"time-out after {TIMEOUT_SECONDS} s\n")
-                return False, time.monotonic() - start
-            if result.returncode != 0:
-                log.write(f"exit code {result.returncode}\n")
-                return False, time.monotonic() - start
-    return True, time.monotonic() - start
+            code = run_command(command, env, log)
+            if code != 0:
+                reason = "time-out" if code == "timeout" else f"exit code {code}"
+                return {"state": "fail", "reason": reason}, time.monotonic() - start
+    return {"state": "pass"}, time.monotonic() - start
+
+
+def testbench_failure(tail):
+    # Name why the testbench stopped, from what it wrote
+    if "watchdog" in tail:
+        return "testbench cycle watchdog"
+    if re.search(r"[Aa]ssertion failed|%Error: .*(assert|checker)", tail):
+        return "assertion"
+    if "tb: FAIL" in tail:
+        return "testbench comparison with the model"
+    return "testbench error"
+
+
+def run_top_case(name, commands, env_extra, excused):
+    # Run a top-level case in three steps and tell the model, the testbench and the checker apart
+    env = dict(os.environ)
+    env.update(env_extra)
+    model_command, tb_command, check_command, folder = commands
+    start = time.monotonic()
+    log_path = LOGS / f"{name}.log"
+    failed_path = pathlib.Path(folder) / "failed_checks.txt"
+    with log_path.open("w") as log:
+        code = run_command(model_command, env, log)
+        if code != 0:
+            reason = "model time-out" if code == "timeout" else "model failed to build the case"
+            return {"state": "fail", "reason": reason}, time.monotonic() - start
+
+        log.flush()
+        tb_start = log.tell()
+        tb_code = run_command(tb_command, env, log)
+        log.flush()
+        tb_end = log.tell()
+
+        # Run the checker even after a testbench failure, for its diagnostics
+        if failed_path.exists():
+            failed_path.unlink()
+        check_code = run_command(check_command, env, log)
+    seconds = time.monotonic() - start
+
+    if tb_code == "timeout":
+        return {"state": "fail", "reason": "testbench wall-clock time-out"}, seconds
+    if tb_code != 0:
+        with log_path.open("rb") as log:
+            log.seek(tb_start)
+            tb_output = log.read(tb_end - tb_start).decode(errors="replace")
+        reason = testbench_failure(tb_output)
+        return {"state": "fail", "reason": f"{reason} (exit code {tb_code})"}, seconds
+    if check_code == "timeout":
+        return {"state": "fail", "reason": "checker time-out"}, seconds
+    if not failed_path.exists():
+        return {"state": "fail", "reason": "checker wrote no failed_checks.txt"}, seconds
+    failed = {}
+    for line in failed_path.read_text().splitlines():
+        parts = line.split()
+        if len(parts) != 2 or not parts[1].isdigit():
+            return {"state": "fail", "reason": f"unparsed line in failed_checks.txt: {line!r}"}, seconds
+        failed[parts[0]] = int(parts[1])
+    if check_code == 0 and not failed:
+        return {"state": "pass"}, seconds
+    if check_code == 0 or not failed:
+        return {"state": "fail", "reason": f"checker exit code {check_code} disagrees with "
+                                           f"failed_checks.txt ({len(failed)} names)"}, seconds
+    unexcused = sorted(kind for kind in failed if kind not in excused)
+    if unexcused:
+        listing = ", ".join(f"{kind} x{failed[kind]}" for kind in unexcused)
+        return {"state": "fail", "reason": f"failed checks: {listing}", "failed": failed}, seconds
+    return {"state": "known", "failed": failed}, seconds
 
 
 def top_case_commands(case, seed, build, coverage_dir=None):
@@ -101,7 +184,26 @@ def top_case_commands(case, seed, build, coverage_dir=None):
         f"{sys.executable} -m lvmodel.cases --case {case} --out {out}",
         f"{build}/tb/Vlv_tb +case={out} +verilator+rand+reset+2 +verilator+seed+{seed}{coverage}",
         f"{sys.executable} -m lvmodel.check {out}",
+        out,
     ]
+
+
+LIMITED = re.compile(r"(-?\d+(?:\.\d+)?)\s*(\S*)\s*\(limit ([^)]*)\)")
+
+
+def excused_figures(name, kind):
+    # Give the worst measured figure of an excused check against its limit
+    lines = (LOGS / f"{name}.log").read_text(errors="replace").splitlines()
+    failures = [line.strip() for line in lines if f"FAIL  [{kind}]" in line]
+    worst = None
+    for line in failures:
+        match = LIMITED.search(line)
+        if match and (worst is None or abs(float(match.group(1))) > abs(float(worst.group(1)))):
+            worst = match
+    if worst:
+        return (f"{len(failures)} failed, worst {worst.group(1)} {worst.group(2)} "
+                f"against a limit of {worst.group(3)}")
+    return f"{len(failures)} failed, for example: {failures[0] if failures else 'no line found'}"
 
 
 def summary_lines(name):
@@ -135,7 +237,11 @@ def main():
                         "COVERAGE_DIR": str(coverage_dir)}
         make_extra = f" BUILD={build}"
     LOGS.mkdir(parents=True, exist_ok=True)
-    known = read_known_issues()
+    try:
+        known = read_known_issues()
+    except ValueError as error:
+        print(f"known issues: {error}")
+        return 1
 
     tests = {}
     unit_tests = {} if args.long else UNIT_TESTS
@@ -143,14 +249,24 @@ def main():
     for name, commands in unit_tests.items():
         commands = [command + make_extra if command.startswith("make ") else command
                     for command in commands]
-        tests[name] = (commands, dict(coverage_env))
+        tests[name] = ("unit", commands, dict(coverage_env))
     for index, case in enumerate(top_cases):
-        tests[f"top_{case}"] = (top_case_commands(case, index + 1, build, coverage_dir),
+        tests[f"top_{case}"] = ("top", top_case_commands(case, index + 1, build, coverage_dir),
                                 {**MODEL_ENV, **coverage_env})
     if args.only:
+        unknown = sorted(set(args.only) - set(tests))
+        if unknown:
+            print(f"unknown tests: {' '.join(unknown)}")
+            return 1
         tests = {name: value for name, value in tests.items() if name in args.only}
     if not tests:
         print("no tests selected")
+        return 1
+    stale = sorted(name for name in known if name.startswith("top_") and name[4:] not in
+                   TOP_CASES + LONG_CASES)
+    for name in stale:
+        print(f"known issues: {name} names no test")
+    if stale:
         return 1
 
     if any(name.startswith("top_") for name in tests):
@@ -164,35 +280,43 @@ def main():
             print(f"0 passed, {len(tests)} failed")
             return 1
 
+    # Start the longest tests first so that they overlap the short ones
+    order = sorted(tests, key=lambda name: name not in FIRST)
     print(f"running {len(tests)} tests on {args.jobs} workers", flush=True)
     passed, failed, known_failed = [], [], []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_commands, name, commands, env): name
-                   for name, (commands, env) in tests.items()}
+        futures = {}
+        for name in order:
+            kind, commands, env = tests[name]
+            if kind == "top":
+                future = pool.submit(run_top_case, name, commands, env, known.get(name, {}))
+            else:
+                future = pool.submit(run_commands, name, commands, env)
+            futures[future] = name
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
-            ok, seconds = future.result()
-            if ok:
-                passed.append(name)
-                state = "PASS"
-            elif name in known:
-                known_failed.append(name)
-                state = "FAIL (known issue)"
-            else:
-                failed.append(name)
-                state = "FAIL"
+            outcome, seconds = future.result()
+            state = {"pass": "PASS", "fail": "FAIL", "known": "FAIL (known issue)"}[outcome["state"]]
+            {"pass": passed, "fail": failed, "known": known_failed}[outcome["state"]].append(name)
             print(f"{state:20s} {name} ({seconds:.0f} s, log {LOGS.relative_to(ROOT)}/{name}.log)",
                   flush=True)
+            if outcome.get("reason"):
+                print(f"    {outcome['reason']}", flush=True)
+            for kind in sorted(outcome.get("failed", {})):
+                if kind in known.get(name, {}):
+                    print(f"    excused {kind}: {excused_figures(name, kind)}", flush=True)
             for line in summary_lines(name):
                 print(f"    {line}", flush=True)
 
-    for name in known_failed:
-        print(f"known issue: {name}: {known[name]}")
-    for name in known:
+    for name in sorted(known_failed):
+        for kind, reason in known[name].items():
+            print(f"known issue: {name} {kind}: {reason}")
+    for name in sorted(known):
         if name in passed:
-            print(f"note: {name} is listed as a known issue but passed")
+            print(f"note: {name} passed, though {', '.join(known[name])} is listed as a known issue")
     if known_failed:
-        print(f"{len(known_failed)} of the failures are listed known issues and do not fail the run")
+        print(f"{len(known_failed)} of the failures fail only listed known-issue checks and do not "
+              "fail the run")
     print(f"{len(passed)} passed, {len(failed) + len(known_failed)} failed")
     return 1 if failed else 0
 
