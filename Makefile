@@ -113,6 +113,8 @@ DETECT_SOURCES := rtl/lv_pkg.sv rtl/if/lv_cfg_if.sv rtl/if/lv_stream_if.sv rtl/l
 	rtl/ram/lv_ram_sp.sv rtl/sim/fakeram7_2048x39.sv rtl/sim/fakeram7_64x256.sv +incdir+rtl \
 	rtl/lv_detect_pkg.sv rtl/lv_detect_power.sv rtl/lv_detect_cross.sv rtl/lv_detect_divider.sv \
 	rtl/lv_detect_update.sv rtl/lv_detect.sv dv/checkers/lv_detect_checker.sv \
+	dv/checkers/lv_prop_window.sv dv/checkers/lv_detect_bind.sv dv/checkers/lv_fifo_checker.sv \
+	dv/checkers/lv_fifo_bind.sv dv/checkers/lv_ram_checker.sv dv/checkers/lv_ram_bind.sv \
 	dv/unit/detect/lv_detect_tb.sv
 
 .PHONY: unit-detect-full unit-detect-proof unit-fpe

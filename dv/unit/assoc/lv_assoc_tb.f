@@ -9,4 +9,7 @@ rtl/lv_assoc_job.sv
 rtl/lv_assoc_queue.sv
 rtl/lv_assoc.sv
 dv/checkers/lv_assoc_checker.sv
+dv/checkers/lv_assoc_bind.sv
+dv/checkers/lv_fifo_checker.sv
+dv/checkers/lv_fifo_bind.sv
 dv/unit/assoc/lv_assoc_tb.sv

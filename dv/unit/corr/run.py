@@ -27,6 +27,8 @@ RTL = [
     "rtl/lv_corr.sv",
     "dv/checkers/lv_corr_checker.sv",
     "dv/checkers/lv_ram_checker.sv",
+    "dv/checkers/lv_corr_bind.sv",
+    "dv/checkers/lv_ram_bind.sv",
     "dv/unit/corr/tb_corr.sv",
 ]
 

@@ -19,7 +19,7 @@ OBJ := $(BUILD)/obj
 PKG := $(ROOT)/rtl/lv_pkg.sv
 FPE_IF ?= $(ROOT)/rtl/if/lv_fpe_if.sv
 RTL := $(addprefix $(ROOT)/rtl/,$(shell cat $(ROOT)/rtl/lv_fpe.f))
-DV := $(ROOT)/dv/checkers/lv_fpe_checker.sv $(HERE)tb_lv_fpe.sv
+DV := $(ROOT)/dv/checkers/lv_fpe_checker.sv $(ROOT)/dv/checkers/lv_fpe_bind.sv $(HERE)tb_lv_fpe.sv
 SOURCES := $(PKG) $(FPE_IF) $(RTL) $(DV)
 LINT_CONFIG := $(HERE)lint.vlt
 
