@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from the simulators' coverage files."""
+"""Line and branch coverage of the RTL and the cover points of the checkers."""
 
 import argparse
 import collections
 import pathlib
+import re
 import subprocess
 import sys
 
@@ -17,6 +18,66 @@ EXCLUDED = {
     "rtl/lv_detect_bias.svh": "generated constant table; each entry is a case item reached only by "
                               "its own index, and the detector unit test reads it back",
 }
+
+
+COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*(cover\s+property\b.*)?$")
+MODULE = re.compile(r"^\s*module\s+(\w+)")
+
+
+def declared_covers():
+    # List every labelled cover property in the checkers, as module and label
+    covers = []
+    for path in sorted((ROOT / "dv" / "checkers").glob("*.sv")):
+        lines = path.read_text().splitlines()
+        module = None
+        for number, text in enumerate(lines):
+            found = MODULE.match(text)
+            if found:
+                module = found.group(1)
+            label = COVER_LABEL.match(text)
+            if not label:
+                continue
+            following = label.group(2) or (lines[number + 1] if number + 1 < len(lines) else "")
+            if "cover property" in following:
+                covers.append((module, label.group(1)))
+    return covers
+
+
+def read_cover_counts(files):
+    # Sum the user cover points of every file and instance, by module and label
+    counts = collections.Counter()
+    for path in files:
+        for text in path.read_text(errors="replace").splitlines():
+            if not text.startswith("C '"):
+                continue
+            key, _, count = text[3:].rpartition("' ")
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            if fields.get("t") != "user" or not fields.get("page", "").startswith("v_user/"):
+                continue
+            module = fields["page"][len("v_user/"):]
+            counts[(module, fields.get("o", ""))] += int(count)
+    return counts
+
+
+def report_covers(files):
+    covers = declared_covers()
+    counts = read_cover_counts(files)
+    print(f"{'checker':24s} {'cover point':32s} {'count':>10s}")
+    missing = []
+    for module, label in covers:
+        if (module, label) not in counts:
+            print(f"{module:24s} {label:32s} {'not found':>10s}")
+            missing.append(f"{module}.{label}")
+            continue
+        count = counts[(module, label)]
+        print(f"{module:24s} {label:32s} {count:10d}")
+        if count == 0:
+            missing.append(f"{module}.{label}")
+    hit = len(covers) - len(missing)
+    print(f"measured {hit} of {len(covers)} cover points hit")
+    for name in missing:
+        print(f"coverage: cover point {name} never hit")
+    return not missing and bool(covers)
 
 
 def read_info(path):
@@ -87,8 +148,12 @@ def main():
           f"branch coverage {branch_percent:.1f}% of {total[3]} branches "
           f"(target {TARGET_PERCENT:.0f}%)")
     met = line_percent >= TARGET_PERCENT and branch_percent >= TARGET_PERCENT
-    print("coverage: target met" if met else "coverage: target not met")
-    return 0 if met else 1
+    print("coverage: line and branch target met" if met else "coverage: line and branch target not met")
+
+    print("cover points of the checkers", flush=True)
+    covered = report_covers(data)
+    print("coverage: every cover point hit" if covered else "coverage: cover points missed")
+    return 0 if met and covered else 1
 
 
 if __name__ == "__main__":

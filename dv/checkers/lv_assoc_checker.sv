@@ -201,4 +201,53 @@ module lv_assoc_checker #(
     else $error("code %0d closed with ABORTED %0b", c, fire_aborted);
   end
 
+  // Arrivals on the association window edges
+  logic arrival_in_open;
+  logic signed [TAG_W-1:0] arrival_offset;
+  logic signed [TAG_W-1:0] upper_edge;
+  logic signed [TAG_W-1:0] lower_edge;
+
+  assign arrival_in_open = issue && !issue_marker && win_open[issue_code];
+  assign arrival_offset = tag_diff(issue_time, win_t_a[issue_code]);
+  assign upper_edge = signed'(TAG_W'(geom_window[win_bank[issue_code]]) << FRAC_W);
+  assign lower_edge = -signed'((TAG_W'(8) * (TAG_W'(4) * TAG_W'(code_len[issue_code]) + TAG_W'(w_det)
+      + TAG_W'(2)) + TAG_W'(256)) << FRAC_W);
+
+  c_arrival_on_upper_edge :
+  cover property (@(posedge clk) disable iff (!rst_n) arrival_in_open && arrival_offset == upper_edge);
+
+  c_arrival_past_upper_edge :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      arrival_in_open && arrival_offset == upper_edge + 1);
+
+  c_arrival_on_lower_edge :
+  cover property (@(posedge clk) disable iff (!rst_n) arrival_in_open && arrival_offset == lower_edge);
+
+  c_arrival_past_lower_edge :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      arrival_in_open && arrival_offset == lower_edge - 1);
+
+  // Discontinuities, closes and queues
+  c_gap_in_open_window :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      msgs_valid && msgs_ready && msgs_data.kind == MSG_MARKER && msgs_data.disc && win_open != '0);
+
+  c_all_closes_due :
+  cover property (@(posedge clk) disable iff (!rst_n) win_queued == '1);
+
+  c_close_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) fire && fire_aborted);
+
+  c_job_with_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) jobs_valid && jobs_ready && jobs_data.flags.gap);
+
+  c_job_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) JOB_LEVEL_W'(job_level) == JOB_LEVEL_W'(JOB_DEPTH));
+
+  c_duplicate :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_duplicate);
+
+  c_arrival_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_arr_dropped);
+
 endmodule

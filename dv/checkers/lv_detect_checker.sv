@@ -222,4 +222,28 @@ module lv_detect_checker #(
       corr_valid && (stage_valid[0] && stage_det[0] == DET_W'(int'(corr_data.code) * N_CH
       + int'(corr_data.ch))));
 
+  // Track which detectors have a window open
+  logic [N_DET-1:0] in_window;
+  logic [DET_W-1:0] take_det;
+
+  assign take_det = DET_W'(int'(corr_data.code) * N_CH + int'(corr_data.ch));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_window <= '0;
+    end else if (state_write) begin
+      in_window[stage_det[STAGES-1]] <= written_state.mode == MODE_WINDOW;
+    end
+  end
+
+  c_window_opens :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      state_write && written_state.mode == MODE_WINDOW && !in_window[stage_det[STAGES-1]]);
+
+  // An open window whose contiguous run crosses the index wrap
+  c_wrap_in_window :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      take && in_window[take_det] && corr_data.run_len != '0
+      && corr_data.index < INDEX_W'(corr_data.run_len));
+
 endmodule

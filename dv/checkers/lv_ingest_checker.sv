@@ -152,4 +152,23 @@ module lv_ingest_checker
   assert property (@(posedge clk) disable iff (!rst_n) beat && samples_data.ch == '0 && !have_prev |->
       samples_data.run_len == '0 && samples_data.gap_lo == samples_data.index - 1'b1);
 
+  // Frame outcomes
+  c_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_gap);
+
+  c_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_stale);
+
+  c_stale_inside_run :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_stale && have_prev && head_run_len != '0);
+
+  c_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_wrap);
+
+  c_stopped :
+  cover property (@(posedge clk) disable iff (!rst_n) ev_stopped);
+
+  c_samples_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) stalled);
+
 endmodule

@@ -195,4 +195,43 @@ module lv_regs_checker
   ))
   else $error("fixes link changed before ready");
 
+  // Fix queue and banks
+  logic [BANKS-1:0] assoc_held;
+
+  always_ff @(posedge clk) begin
+    assoc_held <= assoc_busy;
+  end
+
+  c_fix_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) records == COUNT_W'(FIX_DEPTH));
+
+  c_fix_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) fix_valid && !fix_ready);
+
+  c_commit_while_window_open :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && current != $past(current) && assoc_held[!current]);
+
+  c_both_banks_held :
+  cover property (@(posedge clk) disable iff (!rst_n) held == '1);
+
+  // Interrupt causes
+  c_irq_queue :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq_status[0]));
+
+  c_irq_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq_status[1]));
+
+  c_irq_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq_status[2]));
+
+  c_irq_late :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq_status[3]));
+
+  c_irq_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq_status[4]));
+
+  c_irq_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(irq_status[5]));
+
 endmodule

@@ -148,4 +148,38 @@ module lv_solve_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) pending |-> solve_busy[job.bank])
   else $error("bank of the job in progress released");
 
+  // Status bits of offered records
+  c_status_valid :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_data.status[ST_VALID]);
+
+  c_status_singular :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_data.status[ST_SINGULAR]);
+
+  c_status_neg_radicand :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_data.status[ST_NEG_RADICAND]);
+
+  c_status_few :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_data.status[ST_FEW]);
+
+  c_status_diverged :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_data.status[ST_DIVERGED]);
+
+  c_status_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_data.status[ST_GAP]);
+
+  c_status_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_data.status[ST_ABORTED]);
+
+  c_status_duplicate :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_data.status[ST_DUPLICATE]);
+
+  c_status_late :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_data.status[ST_LATE]);
+
+  c_status_cand_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_data.status[ST_CAND_OVERFLOW]);
+
+  c_status_nonfinite :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_data.status[ST_NONFINITE]);
+
 endmodule

@@ -143,4 +143,11 @@ module lv_top_checker
   c_irq :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
 
+  // Reset while a record is leaving; the property is not disabled in reset
+  c_reset_mid_record :
+  cover property (@(posedge clk) $fell(rst_n) && $past(m_axis_tvalid || beat != '0));
+
+  c_input_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready);
+
 endmodule
