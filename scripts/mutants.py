@@ -352,13 +352,14 @@ def run_mutant(row, keep):
 
 
 def known_issues():
+    # A surviving mutant can be listed as test mutant_ID with the check 'survived'
     known = {}
     path = ROOT / "dv" / "tests" / "known_issues.txt"
     if path.exists():
         for text in path.read_text().splitlines():
-            name, _, reason = text.strip().partition(" ")
-            if name and not name.startswith("#"):
-                known[name] = reason.strip()
+            parts = text.strip().split(None, 2)
+            if len(parts) == 3 and not parts[0].startswith("#") and parts[1] == "survived":
+                known[parts[0]] = parts[2]
     return known
 
 
