@@ -169,6 +169,16 @@ k      name         counts
 8      LATE         records marked LATE
 =====  ===========  ===============================================================
 
+The frame counters (FRAMES, STOPPED, GAPS, STALE and WRAPS) count a frame
+when ingest classifies it, which happens once the DDC has taken every sample
+of the previous frame. A read sees a frame whose ``s_axis`` handshake was in
+cycle a when the read's setup phase is in cycle a + 4 or later and the DDC
+was idle. The DDC can hold a frame back for up to one frame's processing, so
+the count can lag its handshake by a few hundred cycles. It never lags past
+the next handshake, because ``s_axis_tready`` stays low until the previous
+frame has been counted. A read whose setup phase is one cycle or more after
+the handshake of frame n + 1 therefore includes frame n.
+
 Geometry banks
 ~~~~~~~~~~~~~~
 
