@@ -324,6 +324,7 @@ module lv_corr #(
         .WIDTH(LINE_W)
     ) u_line (
         .clk(clk),
+        .rst_n(rst_n),
         .ce((writing || fetch) && issue_ch == CH_IDX_W'(ch)),
         .we(writing),
         .addr(line_addr),

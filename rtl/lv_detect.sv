@@ -459,6 +459,7 @@ module lv_detect #(
       .WIDTH(STATE_W)
   ) u_state_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .ce(state_ce),
       .we(state_we),
       .addr(state_addr),
@@ -489,6 +490,7 @@ module lv_detect #(
       .WIDTH(CELL_W)
   ) u_hist_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .ce(hist_ce),
       .we(hist_we),
       .addr(hist_addr),

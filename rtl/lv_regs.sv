@@ -143,6 +143,24 @@ module lv_regs
   logic access;
   logic write;
   reg_sel_e sel;
+
+  // Arrays of eight words, decoded alike
+  localparam int unsigned WORD_ARRAYS = 5;
+  localparam logic [APB_ADDR_W-1:0] ARRAY_BASE[WORD_ARRAYS] = '{
+      REG_CODE_LEN,
+      REG_CABLE_DELAY,
+      REG_GEOM_X,
+      REG_GEOM_Y,
+      REG_GEOM_Z
+  };
+  localparam reg_sel_e ARRAY_SEL[WORD_ARRAYS] = '{
+      SEL_CODE_LEN,
+      SEL_CABLE_DELAY,
+      SEL_GEOM_X,
+      SEL_GEOM_Y,
+      SEL_GEOM_Z
+  };
+  localparam int unsigned ARRAY_SIZE[WORD_ARRAYS] = '{N_CODES, N_CH, N_CH, N_CH, N_CH};
   logic [INDEX_SEL_W-1:0] index;
   logic read_only;
   logic is_static;
@@ -182,25 +200,11 @@ module lv_regs
       endcase
 
       // Arrays of eight words
-      if (paddr[11:5] == REG_CODE_LEN[11:5] && 32'(paddr[4:2]) < N_CODES) begin
-        sel   = SEL_CODE_LEN;
-        index = INDEX_SEL_W'(paddr[4:2]);
-      end
-      if (paddr[11:5] == REG_CABLE_DELAY[11:5] && 32'(paddr[4:2]) < N_CH) begin
-        sel   = SEL_CABLE_DELAY;
-        index = INDEX_SEL_W'(paddr[4:2]);
-      end
-      if (paddr[11:5] == REG_GEOM_X[11:5] && 32'(paddr[4:2]) < N_CH) begin
-        sel   = SEL_GEOM_X;
-        index = INDEX_SEL_W'(paddr[4:2]);
-      end
-      if (paddr[11:5] == REG_GEOM_Y[11:5] && 32'(paddr[4:2]) < N_CH) begin
-        sel   = SEL_GEOM_Y;
-        index = INDEX_SEL_W'(paddr[4:2]);
-      end
-      if (paddr[11:5] == REG_GEOM_Z[11:5] && 32'(paddr[4:2]) < N_CH) begin
-        sel   = SEL_GEOM_Z;
-        index = INDEX_SEL_W'(paddr[4:2]);
+      for (int array = 0; array < WORD_ARRAYS; array++) begin
+        if (paddr[11:5] == ARRAY_BASE[array][11:5] && 32'(paddr[4:2]) < ARRAY_SIZE[array]) begin
+          sel   = ARRAY_SEL[array];
+          index = INDEX_SEL_W'(paddr[4:2]);
+        end
       end
 
       // Counters and chip words

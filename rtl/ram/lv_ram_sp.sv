@@ -6,6 +6,7 @@ module lv_ram_sp #(
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
+    input  logic              rst_n,
     input  logic              ce,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
@@ -29,7 +30,11 @@ module lv_ram_sp #(
 
   // Register the array output once per read
   always_ff @(posedge clk) begin
-    read_q <= ce && !we;
+    if (!rst_n) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= ce && !we;
+    end
   end
 
   always_ff @(posedge clk) begin
