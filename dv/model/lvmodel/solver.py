@@ -17,6 +17,19 @@ PREDICATES = 8
 SIGN = 0x80000000
 MASK32 = 0xFFFFFFFF
 
+# Registers each main operation reads, in operand order
+MAIN_SOURCES = {
+    "FMA": ("src_a", "src_b", "src_c"),
+    "ADD": ("src_a", "src_b"),
+    "MUL": ("src_a", "src_b"),
+    "CMP": ("src_a", "src_b"),
+    "SEL": ("src_a", "src_b"),
+    "ABS": ("src_a",),
+    "NEG": ("src_a",),
+    "CPYS": ("src_a", "src_b"),
+    "MOV": ("src_a",),
+}
+
 
 def to_f32(bits):
     return sf.Float32.from_bytes((bits & MASK32).to_bytes(4, "big"))
@@ -51,11 +64,12 @@ def convert(ext, scale):
 class Fpe:
     """Register file and predicates, stepped cycle by cycle from an operation list."""
 
-    def __init__(self):
+    def __init__(self, trace=None):
         self.regs = [0] * REGISTERS
         self.preds = [False] * PREDICATES
         self.pending = {}
         self.cycle = 0
+        self.trace = trace
 
     def advance(self, cycle):
         # Retire every write due by this cycle, oldest first
@@ -69,6 +83,26 @@ class Fpe:
 
     def schedule(self, latency, kind, target, value):
         self.pending.setdefault(self.cycle + latency, []).append((kind, target, value))
+
+    def record(self, unit, op, sources, dst, dst_kind, result, latency):
+        # Log one issue with the operand values it read
+        if self.trace is None:
+            return
+        self.trace.append({
+            "program_cycle": self.cycle,
+            "unit": unit,
+            "op": op["op"],
+            "neg_a": int(op.get("neg_a", 0)),
+            "neg_c": int(op.get("neg_c", 0)),
+            "dst": dst,
+            "dst_kind": dst_kind,
+            "srcs": [None if kind == "ext" else index for kind, index in sources],
+            "src_kinds": [kind for kind, _ in sources],
+            "operands": [self.preds[index] & 1 if kind == "pred" else
+                         (index if kind == "ext" else self.regs[index]) for kind, index in sources],
+            "result": int(result) & MASK32,
+            "latency": latency,
+        })
 
     def main(self, op, ext):
         name = op["op"]
@@ -90,7 +124,15 @@ class Fpe:
             result = convert(ext, op["scale"])
         elif name == "LDX":
             result = ext & MASK32
-        elif name == "CMP":
+        if name in ("CVT", "LDX"):
+            sources = [("ext", ext & MASK32)]
+        else:
+            sources = [("reg", op[key]) for key in MAIN_SOURCES[name]]
+            if name == "CMP" and op["cmp"] == "NONFINITE":
+                sources = sources[:1]
+            if name == "SEL" or (name == "CMP" and op["sticky"]):
+                sources.append(("pred", op["pred"]))
+        if name == "CMP":
             kind = op["cmp"]
             if kind == "LT":
                 flag = sf.f32_lt_quiet(to_f32(a), to_f32(b))
@@ -102,6 +144,7 @@ class Fpe:
                 flag = not is_finite(a)
             if op["sticky"]:
                 flag = flag or self.preds[op["pred"]]
+            self.record("main", op, sources, op["pred"], "pred", bool(flag), MAIN_LATENCY)
             self.schedule(MAIN_LATENCY, "pred", op["pred"], bool(flag))
             return
         elif name == "SEL":
@@ -114,8 +157,9 @@ class Fpe:
             result = (a & ~SIGN) | (b & SIGN)
         elif name == "MOV":
             result = a
-        else:
+        elif name not in ("FMA", "ADD", "MUL", "CVT", "LDX"):
             raise ValueError(f"unknown main operation {name}")
+        self.record("main", op, sources, op["dst"], "reg", result, MAIN_LATENCY)
         self.schedule(MAIN_LATENCY, "reg", op["dst"], result)
 
     def long(self, op):
@@ -125,16 +169,19 @@ class Fpe:
         a = to_f32(self.regs[op["src_a"]])
         if name == "DIV":
             result = from_f32(sf.f32_div(a, to_f32(self.regs[op["src_b"]])))
+            sources = [("reg", op["src_a"]), ("reg", op["src_b"])]
         elif name == "SQRT":
             result = from_f32(sf.f32_sqrt(a))
+            sources = [("reg", op["src_a"])]
         else:
             raise ValueError(f"unknown long operation {name}")
+        self.record("long", op, sources, op["dst"], "reg", result, LONG_LATENCY)
         self.schedule(LONG_LATENCY, "reg", op["dst"], result)
 
 
-def run_program(document, ext_value):
+def run_program(document, ext_value, trace=None):
     """Steps every issued cycle of an operation list and returns the engine after the last write."""
-    engine = Fpe()
+    engine = Fpe(trace)
     for entry in sorted(document["cycles"], key=lambda item: item["cycle"]):
         engine.advance(entry["cycle"])
         main = entry.get("main")
@@ -285,6 +332,32 @@ def solve_binary32(job, bank):
             flags.append(name)
     out["flags"] = flags
     return out
+
+
+def solve_trace(job, bank):
+    """Every engine issue of one solve, in issue order.
+
+    Cycles count from the cycle in which lv_solve accepts the job. ``cycle`` is
+    the cycle the operation is on the issue port (lv_fpe_if main_op or long_op),
+    ``write_cycle`` the cycle its write enable (main_we or long_we inside lv_fpe)
+    is high, and ``ready_cycle`` the first cycle an issue can read the result.
+    For a CMP, ``dst`` is a predicate index and ``result`` is 0 or 1. Source
+    kinds are ``reg`` (a register index, operand its value), ``pred`` (a
+    predicate index, operand 0 or 1) and ``ext`` (index None, operand the
+    value on ``ext_data``). Operands are the values read, before neg_a or neg_c.
+    An ABORTED job issues nothing and gives an empty list.
+    """
+    if job["aborted"]:
+        return []
+    document = operation_list()
+    entries = []
+    run_program(document, ext_source(job, bank, document), trace=entries)
+    offset = document["issue_offset"]
+    for entry in entries:
+        entry["cycle"] = entry["program_cycle"] + offset
+        entry["write_cycle"] = entry["cycle"] + entry["latency"] - 1
+        entry["ready_cycle"] = entry["cycle"] + entry["latency"]
+    return entries
 
 
 def build_record(job, bank, binary32=True):
