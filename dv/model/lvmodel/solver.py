@@ -347,7 +347,7 @@ def solve_trace(job, bank):
     value on ``ext_data``). Operands are the values read, before neg_a or neg_c.
     An ABORTED job issues nothing and gives an empty list.
     """
-    if job["aborted"]:
+    if job.get("aborted"):
         return []
     document = operation_list()
     entries = []
