@@ -27,6 +27,9 @@ RESET_CYCLES = 16
 
 # Wait before reading counters, because a frame is counted some cycles after its handshake
 COUNTER_SETTLE_CYCLES = 5000
+# Frames after which FRAMES is read as soon as the frame is accepted; the read's setup phase then
+# comes two cycles after the handshake
+COUNT_PROBES = (8, 12)
 
 # Writes of these registers have side effects, so they get their own steps
 SPECIAL = {"CTRL", "IRQ_STATUS"}
@@ -285,6 +288,13 @@ def map_script(frames_running, frames_stopped):
     bank ^= 1
     script.read(cases.REG_STATUS, status_word(1, bank, epoch))
     script.read(cases.REG_CTRL, CTRL_RUN)
+
+    # Read FRAMES right after a handshake, which must miss that frame and hold the one before it
+    for probe in (frame for frame in COUNT_PROBES if frame < frames_running):
+        script.after = probe
+        script.read(cases.REG_COUNTERS + 4 * cases.CNT_FRAMES, probe - 1)
+        script.idle(COUNTER_SETTLE_CYCLES)
+        script.read(cases.REG_COUNTERS + 4 * cases.CNT_FRAMES, probe)
 
     # Count frames while running
     script.after = frames_running
