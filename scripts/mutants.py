@@ -64,10 +64,10 @@ UNIT_TEST = {
     "fifo": "unit-corr",
     "ram_sp": "unit-corr",
     "ram_1r1w": "unit-assoc",
-    "ingest": "top-ping",
-    "ddc": "top-ping",
-    "regs": "top-ping",
-    "solve": "top-ping",
+    "ingest": "top_ping_63",
+    "ddc": "top_ping_63",
+    "regs": "top_ping_63",
+    "solve": "top_ping_63",
 }
 
 ASSOC_BUILD = ("verilator --binary --timing --assert --x-assign unique --x-initial unique "
@@ -98,12 +98,26 @@ TESTS = {
         "run": [ASSOC_RUN.replace("{n}", "8"), ASSOC_RUN.replace("{n}", "2")],
         "limit": 900,
     },
-    "top-ping": {
-        "build": ["make --no-print-directory tb JOBS=2"],
-        "run": ["{python} dv/run_tests.py --only top_ping_63 --jobs 1"],
-        "limit": 2400,
+    "formal-order-ddc": {
+        "build": [],
+        "run": ["make --no-print-directory formal FORMAL_TASKS=order:ddc"],
+        "limit": 600,
     },
 }
+
+# A test named top_CASE runs that top-level case alone
+TOP_TEST = {
+    "build": ["make --no-print-directory tb JOBS=2"],
+    "run": ["{python} dv/run_tests.py --only {test} --jobs 1"],
+    "limit": 1800,
+}
+
+
+def test_of(row):
+    if row["test"].startswith("top_"):
+        return TOP_TEST
+    return TESTS[row["test"]]
+
 
 PROOF_SIZE = {"N_CH": 2, "N_CODES": 2, "MAX_TAPS": 8, "MIN_READS": 64}
 
@@ -261,13 +275,25 @@ def lint_detect():
 
 
 def locate(row, lines):
-    # Find the drawn line, following it if edits above have moved it and it is still unique
+    # Find the drawn line by its text, following it if edits above have moved it
     number = int(row["line"])
     if number <= len(lines) and lines[number - 1].split("//")[0].strip() == row["old"]:
         return number
     matches = [n for n, text in enumerate(lines, start=1)
                if text.split("//")[0].strip() == row["old"]]
     return matches[0] if len(matches) == 1 else None
+
+
+def line_state(row):
+    # Tell a vanished line from one whose text now appears more than once
+    path = ROOT / row["file"]
+    if not path.exists():
+        return "line-gone"
+    lines = path.read_text().split("\n")
+    if locate(row, lines) is not None:
+        return "found"
+    matches = sum(1 for text in lines if text.split("//")[0].strip() == row["old"])
+    return "line-gone" if matches == 0 else "ambiguous"
 
 
 def plant(row, lines, number):
@@ -303,7 +329,7 @@ def ignore_tree(directory, names):
 def run_mutant(row, keep):
     copy = BUILD / row["id"]
     log_path = BUILD / f"{row['id']}.log"
-    test = TESTS[row["test"]]
+    test = test_of(row)
     start = time.monotonic()
 
     # Copy the repository
@@ -321,12 +347,13 @@ def run_mutant(row, keep):
     number = locate(row, lines)
     if number is None:
         shutil.rmtree(copy)
-        return "line-gone", 0.0
+        return line_state(row), 0.0
     target.write_text(plant(row, lines, number))
 
     # Build, then run the assigned test against its own wall-clock limit
     deadline = start + test["limit"]
-    fields = {"copy": copy, "python": sys.executable, "script": copy / "scripts" / "mutants.py"}
+    fields = {"copy": copy, "python": sys.executable, "script": copy / "scripts" / "mutants.py",
+              "test": row["test"]}
     with log_path.open("w") as log:
         log.write(f"{row['id']} {row['file']}:{number} (drawn at line {row['line']})\n"
                   f"- {row['old']}\n+ {row['new']}\n")
@@ -387,6 +414,15 @@ def run(args):
         rows = [row for row in rows if row["unit"] in args.units]
     if args.tests:
         rows = [row for row in rows if row["test"] in args.tests]
+    if args.against:
+        rows = [dict(row, test=args.against) for row in rows]
+    unknown_tests = sorted({row["test"] for row in rows if not row["test"].startswith("top_")
+                            and row["test"] not in TESTS})
+    unknown_tests += sorted({row["test"] for row in rows if row["test"].startswith("top_")
+                             and not (ROOT / "dv" / "tests" / "cases" / f"{row['test'][4:]}.json").exists()})
+    if unknown_tests:
+        print(f"run: the table names tests that do not exist: {' '.join(unknown_tests)}")
+        return 1
     marked = [row for row in rows if row["note"].startswith(SKIPPED_NOTES)]
     rows = [row for row in rows if row not in marked]
     for row in marked:
@@ -401,7 +437,9 @@ def run(args):
     # Run the mutants and record each outcome
     results = read_results()
     outcome = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    workers = max(1, args.jobs // 2)
+    print(f"run: {workers} mutants at a time, two cores each", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {pool.submit(run_mutant, row, args.keep): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
@@ -415,12 +453,24 @@ def run(args):
             RESULTS.write_text(header + "".join("\t".join(results[k]) + "\n"
                                                 for k in sorted(results)))
 
+    # Mark rows whose line has vanished, so that they leave the run as the rules allow
+    gone = [row for row in rows if outcome[row["id"]] == "line-gone"]
+    if gone:
+        table = read_table()
+        for entry in table:
+            if entry["id"] in {row["id"] for row in gone} and not entry["note"]:
+                entry["note"] = f"line-gone: the drawn text is no longer in {entry['file']}"
+        write_table(table)
+        for row in gone:
+            print(f"line-gone {row['id']}: '{row['old']}' is no longer in {row['file']}; "
+                  f"marked in {TABLE.relative_to(ROOT)}")
+
     # Fail on any mutant left alive that is not a listed known issue
     known = known_issues()
     failing = []
     for row in sorted(rows, key=lambda r: r["id"]):
         name = f"mutant_{row['id']}"
-        if outcome[row["id"]] == "killed":
+        if outcome[row["id"]] in ("killed", "line-gone"):
             continue
         if name in known:
             print(f"known issue: {name}: {known[name]}")
@@ -429,7 +479,8 @@ def run(args):
     if failing:
         print(f"not killed: {' '.join(failing)}")
     passed = sum(1 for r in outcome.values() if r == "killed")
-    print(f"{passed} passed, {len(outcome) - passed} failed")
+    run_count = sum(1 for r in outcome.values() if r != "line-gone")
+    print(f"{passed} passed, {run_count - passed} failed")
     return 1 if failing else 0
 
 
@@ -522,6 +573,8 @@ def main():
     run_parser.add_argument("--tests", nargs="*", default=None)
     run_parser.add_argument("--jobs", type=int, default=min(6, os.cpu_count() or 2))
     run_parser.add_argument("--keep", action="store_true")
+    run_parser.add_argument("--against", default=None,
+                            help="run the selected rows against this test instead of their own")
     prove_parser = commands.add_parser("prove")
     prove_parser.add_argument("ids", nargs="*")
     prove_parser.add_argument("--sizes", nargs="+", default=["full", "proof"])
