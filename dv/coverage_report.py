@@ -9,6 +9,9 @@ import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+import run_tests  # noqa: E402  pylint: disable=wrong-import-position
 TARGET_PERCENT = 90.0
 
 # Files left out of the figures, with the reason
@@ -142,6 +145,8 @@ def main():
               f"{percent(branch_hit, branch_all):6.1f}% {branch_all:6d}")
     for name, reason in EXCLUDED.items():
         print(f"excluded {name}: {reason}")
+    for name, reason in run_tests.COVERAGE_LEFT_OUT.items():
+        print(f"test left out of the coverage run: {name}, because {reason}")
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
     print(f"measured line coverage {line_percent:.1f}% of {total[1]} lines, "

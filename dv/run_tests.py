@@ -62,6 +62,12 @@ LONG_CASES = ["realrate_8x511", "commit_1km"]
 # Tests started ahead of the rest because they take the longest
 FIRST = ["top_ping_511"]
 
+# Tests left out of the coverage run, with the reason
+COVERAGE_LEFT_OUT = {
+    "top_ping_511": "it runs in make test already, and its 134 million cycles would more than double "
+                    "the coverage run",
+}
+
 TIMEOUT_SECONDS = 3000
 
 
@@ -253,6 +259,10 @@ def main():
     for index, case in enumerate(top_cases):
         tests[f"top_{case}"] = ("top", top_case_commands(case, index + 1, build, coverage_dir),
                                 {**MODEL_ENV, **coverage_env})
+    if args.coverage:
+        for name, reason in COVERAGE_LEFT_OUT.items():
+            if tests.pop(name, None):
+                print(f"coverage: {name} left out, because {reason}")
     if args.only:
         unknown = sorted(set(args.only) - set(tests))
         if unknown:
