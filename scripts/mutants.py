@@ -368,6 +368,15 @@ def run_mutant(row, keep):
         result = "timeout"
     elif BUILD_FAILURE.search(log_path.read_text(errors="replace")):
         result = "no-build"
+    elif row["test"].startswith("top_"):
+        # The case must have run; a runner error is no kill, and a failed known-issue check no kill either
+        text = log_path.read_text(errors="replace")
+        if re.search(rf"^FAIL\s+{row['test']} \(", text, re.MULTILINE):
+            result = "killed"
+        elif re.search(rf"^(PASS|FAIL \(known issue\))\s+{row['test']} \(", text, re.MULTILINE):
+            result = "survived"
+        else:
+            result = "error"
     elif tested != "ok" or FAILED_LINE.search(log_path.read_text(errors="replace")):
         # A testbench that reports failures but exits 0 still caught the fault
         result = "killed"
@@ -418,8 +427,11 @@ def run(args):
         rows = [dict(row, test=args.against) for row in rows]
     unknown_tests = sorted({row["test"] for row in rows if not row["test"].startswith("top_")
                             and row["test"] not in TESTS})
+    sys.path.insert(0, str(ROOT / "dv"))
+    import run_tests  # pylint: disable=import-outside-toplevel
+    listed = {f"top_{case}" for case in run_tests.TOP_CASES + run_tests.LONG_CASES}
     unknown_tests += sorted({row["test"] for row in rows if row["test"].startswith("top_")
-                             and not (ROOT / "dv" / "tests" / "cases" / f"{row['test'][4:]}.json").exists()})
+                             and row["test"] not in listed})
     if unknown_tests:
         print(f"run: the table names tests that do not exist: {' '.join(unknown_tests)}")
         return 1
