@@ -62,9 +62,15 @@ def read_cover_counts(files):
     return counts
 
 
-def report_covers(files):
+def report_covers(files, by_test=False):
     covers = declared_covers()
     counts = read_cover_counts(files)
+    hits = {}
+    if by_test:
+        for path in files:
+            for key, count in read_cover_counts([path]).items():
+                if count:
+                    hits.setdefault(key, []).append(path.stem)
     print(f"{'checker':24s} {'cover point':32s} {'count':>10s}")
     missing = []
     for module, label in covers:
@@ -74,6 +80,8 @@ def report_covers(files):
             continue
         count = counts[(module, label)]
         print(f"{module:24s} {label:32s} {count:10d}")
+        if by_test:
+            print(f"    hit by {' '.join(sorted(hits.get((module, label), []))) or 'no test'}")
         if count == 0:
             missing.append(f"{module}.{label}")
     hit = len(covers) - len(missing)
@@ -104,6 +112,7 @@ def read_info(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("build", type=pathlib.Path, help="coverage build folder")
+    parser.add_argument("--by-test", action="store_true", help="name the tests that hit each cover point")
     args = parser.parse_args()
 
     data = sorted((args.build / "data").glob("*.dat"))
@@ -156,7 +165,7 @@ def main():
     print("coverage: line and branch target met" if met else "coverage: line and branch target not met")
 
     print("cover points of the checkers", flush=True)
-    covered = report_covers(data)
+    covered = report_covers(data, args.by_test)
     print("coverage: every cover point hit" if covered else "coverage: cover points missed")
     return 0 if met and covered else 1
 
