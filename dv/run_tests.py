@@ -42,6 +42,7 @@ TOP_CASES = [
     "code_disable",
     "commit_overlap",
     "reset_mid",
+    "reset_in_flight",
     "snr_0db",
     "gap_near",
     "gap_far",

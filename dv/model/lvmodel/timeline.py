@@ -432,10 +432,18 @@ def apb_script(timeline, config, scene, frames):
         records_before += len(segment.records)
         if segment.number + 1 < len(timeline.segments):
             reset = timeline.resets[segment.number]
-            # Let every record of the segment leave before the reset
-            lines.append(f"{segment.end} D {records_before}")
-            lines.append(f"{segment.end} I {DRAIN_WAIT_CYCLES}")
-            counters(segment.end, segment)
+            if reset.get("drain", True):
+                # Let every record of the segment leave before the reset
+                lines.append(f"{segment.end} D {records_before}")
+                lines.append(f"{segment.end} I {DRAIN_WAIT_CYCLES}")
+                counters(segment.end, segment)
+            elif segment.records:
+                raise ValueError(f"the reset at frame {segment.end} does not wait for the pipeline to drain, "
+                                 "so its segment must give no record")
+            else:
+                # Reset while the last frames are still in the pipeline
+                if int(reset.get("delay", 0)):
+                    lines.append(f"{segment.end} I {int(reset['delay'])}")
             lines.append(f"{segment.end} X {int(reset['reset'])} {int(reset.get('offer_frames', 0))}")
         else:
             counters(frames, segment)
