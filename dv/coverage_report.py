@@ -42,12 +42,13 @@ def declared_covers():
                 continue
             following = label.group(2) or (lines[number + 1] if number + 1 < len(lines) else "")
             if "cover property" in following:
-                covers.append((module, label.group(1)))
+                covers.append((module, label.group(1), path.name))
     return covers
 
 
 def read_cover_counts(files):
-    # Sum the user cover points of every file and instance, by module and label
+    # Sum the user cover points of every file and instance, by checker file and label, because a
+    # parameterized checker's page carries a suffix that changes with its parameters
     counts = collections.Counter()
     for path in files:
         for text in path.read_text(errors="replace").splitlines():
@@ -57,8 +58,7 @@ def read_cover_counts(files):
             fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
             if fields.get("t") != "user" or not fields.get("page", "").startswith("v_user/"):
                 continue
-            module = fields["page"][len("v_user/"):]
-            counts[(module, fields.get("o", ""))] += int(count)
+            counts[(pathlib.Path(fields.get("f", "")).name, fields.get("o", ""))] += int(count)
     return counts
 
 
@@ -73,15 +73,15 @@ def report_covers(files, by_test=False):
                     hits.setdefault(key, []).append(path.stem)
     print(f"{'checker':24s} {'cover point':32s} {'count':>10s}")
     missing = []
-    for module, label in covers:
-        if (module, label) not in counts:
+    for module, label, file_name in covers:
+        if (file_name, label) not in counts:
             print(f"{module:24s} {label:32s} {'not found':>10s}")
             missing.append(f"{module}.{label}")
             continue
-        count = counts[(module, label)]
+        count = counts[(file_name, label)]
         print(f"{module:24s} {label:32s} {count:10d}")
         if by_test:
-            print(f"    hit by {' '.join(sorted(hits.get((module, label), []))) or 'no test'}")
+            print(f"    hit by {' '.join(sorted(hits.get((file_name, label), []))) or 'no test'}")
         if count == 0:
             missing.append(f"{module}.{label}")
     hit = len(covers) - len(missing)
