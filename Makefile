@@ -67,8 +67,8 @@ $(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/n
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
 
-# Mutation testing of the units whose own testbenches catch their mutants
-MUTANT_UNITS ?= fpe corr detect assoc
+# Mutation testing of every unit, each mutant against the test named in its row
+MUTANT_UNITS ?= fpe corr detect assoc ingest ddc regs solve
 
 .PHONY: mutants mutants-prove
 mutants:
