@@ -143,9 +143,18 @@ module lv_top_checker
   c_irq :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(irq));
 
-  // Reset while a record is leaving; the property is not disabled in reset
+  // Reset while a record is leaving. The flag starts at 0 so that the fall of rst_n at power-up,
+  // with the ports still unknown, is not counted.
+  logic released;
+
+  initial released = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) released <= 1'b1;
+  end
+
   c_reset_mid_record :
-  cover property (@(posedge clk) $fell(rst_n) && $past(m_axis_tvalid || beat != '0));
+  cover property (@(posedge clk) released && $fell(rst_n) && $past(m_axis_tvalid || beat != '0));
 
   c_input_stall :
   cover property (@(posedge clk) disable iff (!rst_n) s_axis_tvalid && !s_axis_tready);
