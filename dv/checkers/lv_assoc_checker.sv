@@ -235,6 +235,20 @@ module lv_assoc_checker #(
   c_all_closes_due :
   cover property (@(posedge clk) disable iff (!rst_n) win_queued == '1);
 
+  // Count closes over the time that N_CODES closes take at their least spacing
+  logic [CLOSE_WAIT-1:0] fire_history;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fire_history <= '0;
+    end else begin
+      fire_history <= {fire_history[CLOSE_WAIT-2:0], fire};
+    end
+  end
+
+  c_every_code_closes_at_once :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(fire_history) == N_CODES);
+
   c_close_aborted :
   cover property (@(posedge clk) disable iff (!rst_n) fire && fire_aborted);
 
