@@ -392,6 +392,7 @@ def build(name, out_dir):
             "arrival_us": float(expect.get("arrival_us", 2.0)),
             "fix_mm": expect.get("fix_mm"),
             "records": expect.get("records", []),
+            "unreported_pings": expect.get("unreported_pings", []),
         },
         "records": [record.unpack(entry) for entry in beats],
         "float64": [entry.get("float64") for entry in records],
