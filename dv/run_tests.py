@@ -55,6 +55,8 @@ TOP_CASES = [
     "full_scale",
     "regs_map",
     "irq_queue",
+    "duplicate",
+    "cand_overflow",
 ]
 
 # Cases that run for tens of minutes, outside the regular run (make test-long)
