@@ -121,7 +121,7 @@ def run_commands(name, commands, env_extra=None):
 
 def testbench_failure(tail):
     # Name why the testbench stopped, from what it wrote
-    if "watchdog" in tail:
+    if re.search(r"tb: watchdog", tail):
         return "testbench cycle watchdog"
     if re.search(r"[Aa]ssertion failed|%Error: .*(assert|checker)", tail):
         return "assertion"
