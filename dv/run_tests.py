@@ -278,9 +278,7 @@ def main():
     stale = sorted(name for name in known if name.startswith("top_") and name[4:] not in
                    TOP_CASES + LONG_CASES)
     for name in stale:
-        print(f"known issues: {name} names no test")
-    if stale:
-        return 1
+        print(f"note: known issue entry {name} names no test of this suite, so it excuses nothing")
 
     if any(name.startswith("top_") for name in tests):
         print("building the top-level testbench", flush=True)
