@@ -52,10 +52,18 @@ TOP_CASES = [
     "full_scale",
     "regs_map",
     "irq_queue",
+    "sweep_18k",
+    "sweep_21k",
+    "sweep_22k7",
+    "sweep_24k",
+    "sweep_27k",
+    "sweep_30k",
+    "sweep_32k",
+    "sweep_127",
 ]
 
 # Cases that run for tens of minutes, outside the regular run (make test-long)
-LONG_CASES = ["ping_511", "realrate_8x511", "commit_1km"]
+LONG_CASES = ["ping_511", "realrate_8x511", "commit_1km", "sweep_255"]
 
 TIMEOUT_SECONDS = 3000
 

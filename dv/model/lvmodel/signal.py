@@ -1,7 +1,8 @@
 # Synthetic hydrophone scenes
 
-# Each digitizer sample is the average of the continuous signal over one sample period centred on its
-# instant. A change to this model needs a new detector bias table, because the table was measured on it.
+# A ping is either switched, with instantaneous phase steps and each sample the average of the signal
+# over one sample period centred on its instant, or shaped, with its envelope band-limited by a
+# linear-phase low-pass and each sample taken at its instant after the digitizer's group delay.
 
 import math
 
@@ -55,12 +56,87 @@ def gold_set(count=8):
     return codes
 
 
+def gold127_set(count=8):
+    # Gold codes of degree 7: the m-sequence from the primitive x^7 + x^3 + 1 and its decimation by 3
+    u = lfsr_sequence([0, 3], 7, 127)
+    v = u[(3 * np.arange(127)) % 127]
+    codes = [u, v]
+    shift = 0
+    while len(codes) < count:
+        codes.append(u ^ np.roll(v, -shift))
+        shift += 1
+    return codes
+
+
+# Decimations of one m-sequence of degree 8, one from each cyclotomic coset, so each is an m-sequence of
+# its own. There are no Gold pairs of degree 8.
+M255_DECIMATIONS = [1, 7, 11, 13, 19, 23, 29, 31]
+
+
+def m255_set():
+    u = lfsr_sequence([0, 2, 3, 4], 8, 255)
+    return [u[(q * np.arange(255)) % 255] for q in M255_DECIMATIONS]
+
+
 def code_chips(family, member):
     if family == "kasami63":
         return kasami_small_set()[member]
+    if family == "gold127":
+        return gold127_set(member + 1)[member]
+    if family == "mseq255":
+        return m255_set()[member]
     if family == "gold511":
         return gold_set(member + 1)[member]
+    if family == "single":
+        return np.zeros(1, dtype=np.uint8)
     raise ValueError(f"unknown code family {family}")
+
+
+class EnvelopeFilter:
+    """Linear-phase low-pass of a shaped ping's envelope: a Kaiser-windowed sinc, centred on zero."""
+
+    STEPS_PER_SAMPLE = 256
+
+    def __init__(self, pass_hz=12000.0, stop_hz=18000.0, attenuation_db=70.0):
+        self.cutoff = (pass_hz + stop_hz) / 2.0 / SAMPLE_RATE
+        width = (stop_hz - pass_hz) / SAMPLE_RATE
+        self.beta = 0.1102 * (attenuation_db - 8.7)
+        self.half = math.ceil((attenuation_db - 7.95) / (2.285 * 2.0 * np.pi * width) / 2.0) + 1
+
+        # Tabulate the step response and its derivative on a fine grid
+        grid = self.STEPS_PER_SAMPLE
+        t = np.arange(-self.half * grid, self.half * grid + 1) / grid
+        g = self.impulse(t)
+        step = np.concatenate(([0.0], np.cumsum((g[1:] + g[:-1]) / 2.0) / grid))
+        self.slope = g / step[-1]
+        self.step_table = step / step[-1]
+
+    def impulse(self, t):
+        r = np.clip(t / self.half, -1.0, 1.0)
+        window = np.i0(self.beta * np.sqrt(1.0 - r * r)) / np.i0(self.beta)
+        return 2.0 * self.cutoff * np.sinc(2.0 * self.cutoff * t) * window
+
+    def step(self, u):
+        # Interpolate with cubic Hermite pieces, whose slopes are the impulse response itself
+        grid = self.STEPS_PER_SAMPLE
+        x = (np.clip(u, -self.half, self.half) + self.half) * grid
+        k = np.minimum(np.floor(x).astype(np.int64), len(self.step_table) - 2)
+        f = x - k
+        h = 1.0 / grid
+        f2 = f * f
+        f3 = f2 * f
+        return ((2 * f3 - 3 * f2 + 1) * self.step_table[k] + (f3 - 2 * f2 + f) * self.slope[k] * h
+                + (3 * f2 - 2 * f3) * self.step_table[k + 1] + (f3 - f2) * self.slope[k + 1] * h)
+
+
+_ENVELOPE_FILTER = None
+
+
+def envelope_filter():
+    global _ENVELOPE_FILTER
+    if _ENVELOPE_FILTER is None:
+        _ENVELOPE_FILTER = EnvelopeFilter()
+    return _ENVELOPE_FILTER
 
 
 def periodic_correlation(a, b):
@@ -87,6 +163,59 @@ def quantize_cable(samples):
     return int(round(samples * CABLE_SCALE))
 
 
+def switched_wave(chips, carrier_hz, phase, times, delay, gain=1.0):
+    # Integrate the chips piecewise over each sample period
+    omega = 2.0 * np.pi * carrier_hz / SAMPLE_RATE
+    length = len(chips) * SAMPLES_PER_CHIP
+    signs = 1.0 - 2.0 * chips.astype(float)
+    edges = np.arange(len(chips) + 1) * SAMPLES_PER_CHIP
+    chip_area = signs * (np.sin(omega * edges[1:] + phase) - np.sin(omega * edges[:-1] + phase)) / omega
+    cumulative = np.concatenate(([0.0], np.cumsum(chip_area)))
+
+    def primitive(u):
+        u = np.clip(u, 0.0, float(length))
+        chip = np.minimum((u // SAMPLES_PER_CHIP).astype(np.int64), len(chips) - 1)
+        start = chip * SAMPLES_PER_CHIP
+        partial = signs[chip] * (np.sin(omega * u + phase) - np.sin(omega * start + phase)) / omega
+        return cumulative[chip] + partial
+
+    local = times - delay
+    inside = (local > -1.0) & (local < length + 1.0)
+    out = np.zeros(len(times))
+    u = local[inside]
+    out[inside] = gain * (primitive(u + 0.5) - primitive(u - 0.5))
+    return out
+
+
+def shaped_envelope(chips, u, shaper=None):
+    # Add each chip edge's filtered step to the level left by the edges that have settled
+    shaper = shaper or envelope_filter()
+    count = len(chips)
+    levels = np.concatenate(([0.0], 1.0 - 2.0 * chips.astype(float), [0.0]))
+    steps = np.diff(levels)
+    settled = np.cumsum(steps)
+    chip = np.floor(u / SAMPLES_PER_CHIP).astype(np.int64)
+    reach = math.ceil(shaper.half / SAMPLES_PER_CHIP) + 1
+    envelope = np.where(chip - reach - 1 >= 0, settled[np.clip(chip - reach - 1, 0, count)], 0.0)
+    for offset in range(-reach, reach + 1):
+        edge = chip - offset
+        valid = (edge >= 0) & (edge <= count)
+        edge = np.clip(edge, 0, count)
+        envelope += np.where(valid, steps[edge] * shaper.step(u - SAMPLES_PER_CHIP * edge), 0.0)
+    return envelope
+
+
+def shaped_wave(chips, carrier_hz, phase, times, delay, gain=1.0, shaper=None):
+    shaper = shaper or envelope_filter()
+    omega = 2.0 * np.pi * carrier_hz / SAMPLE_RATE
+    local = times - delay
+    inside = (local > -shaper.half - 1.0) & (local < len(chips) * SAMPLES_PER_CHIP + shaper.half + 1.0)
+    u = local[inside]
+    out = np.zeros(len(times))
+    out[inside] = gain * shaped_envelope(chips, u, shaper) * np.cos(omega * u + phase)
+    return out
+
+
 class Ping:
     def __init__(self, code, chips, emit, target, amplitude, phase, echo=None):
         self.code = code
@@ -110,6 +239,11 @@ class Scene:
         self.geom = [[quantize_coordinate(v) for v in h] for h in definition["hydrophones"]]
         self.hydrophones = np.array(self.geom, dtype=float) / COORD_SCALE
         self.channels = len(self.geom)
+        self.waveform = definition.get("waveform", "switched")
+        if self.waveform not in ("switched", "shaped"):
+            raise ValueError(f"unknown waveform {self.waveform}")
+        # The digitizer's group delay delays every sample and is part of CABLE_DELAY
+        self.digitizer_reg = quantize_cable(float(definition.get("digitizer_delay", 0.0)))
         self.cable_reg = [quantize_cable(v) for v in definition.get("cable_delay", [0.0] * self.channels)]
         # Register-only part of CABLE_DELAY, in tag units, which does not delay the signal
         self.register_offset = [0] * self.channels
@@ -132,7 +266,7 @@ class Scene:
             self.align_fraction_sweep()
 
     def cable_samples(self, ch):
-        return self.cable_reg[ch] / CABLE_SCALE
+        return (self.cable_reg[ch] + self.digitizer_reg) / CABLE_SCALE
 
     def travel_samples(self, target):
         distance = np.linalg.norm(self.hydrophones - target[None, :], axis=1)
@@ -156,7 +290,7 @@ class Scene:
             base = self.cable_samples(ch)
             want = ch + ch / 8.0 * period
             offset = (want - (arrive[ch] + base)) % period
-            cables.append(quantize_cable(base + offset))
+            cables.append(quantize_cable(base + offset) - self.digitizer_reg)
         self.cable_reg = cables
         for number, ping in enumerate(self.pings):
             ping.emit = period * np.floor(ping.emit / period) + number / 64.0 * period
@@ -198,27 +332,9 @@ class Scene:
         return out
 
     def ping_wave(self, ping, times, delay, gain):
-        # Integrate the chips piecewise over each sample period
-        omega = 2.0 * np.pi * self.carrier_hz / SAMPLE_RATE
-        length = len(ping.chips) * SAMPLES_PER_CHIP
-        signs = 1.0 - 2.0 * ping.chips.astype(float)
-        edges = np.arange(len(ping.chips) + 1) * SAMPLES_PER_CHIP
-        chip_area = signs * (np.sin(omega * edges[1:] + ping.phase) - np.sin(omega * edges[:-1] + ping.phase)) / omega
-        cumulative = np.concatenate(([0.0], np.cumsum(chip_area)))
-
-        def primitive(u):
-            u = np.clip(u, 0.0, float(length))
-            chip = np.minimum((u // SAMPLES_PER_CHIP).astype(np.int64), len(ping.chips) - 1)
-            start = chip * SAMPLES_PER_CHIP
-            partial = signs[chip] * (np.sin(omega * u + ping.phase) - np.sin(omega * start + ping.phase)) / omega
-            return cumulative[chip] + partial
-
-        local = times - delay
-        inside = (local > -1.0) & (local < length + 1.0)
-        out = np.zeros(len(times))
-        u = local[inside]
-        out[inside] = gain * (primitive(u + 0.5) - primitive(u - 0.5))
-        return out
+        if self.waveform == "shaped":
+            return shaped_wave(ping.chips, self.carrier_hz, ping.phase, times, delay, gain)
+        return switched_wave(ping.chips, self.carrier_hz, ping.phase, times, delay, gain)
 
     def synthesize(self):
         indices = self.frame_indices()
@@ -240,7 +356,7 @@ class Scene:
         return indices, samples
 
     def cable_register(self, ch):
-        return self.cable_reg[ch] + self.register_offset[ch]
+        return self.cable_reg[ch] + self.digitizer_reg + self.register_offset[ch]
 
     def truth(self):
         # A register offset moves the time that the block must report by the same amount
