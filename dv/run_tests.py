@@ -60,10 +60,12 @@ TOP_CASES = [
     "sweep_30k",
     "sweep_32k",
     "sweep_127",
+    "multipath_127",
+    "multipath_255",
 ]
 
 # Cases that run for tens of minutes, outside the regular run (make test-long)
-LONG_CASES = ["ping_511", "realrate_8x511", "commit_1km", "sweep_255"]
+LONG_CASES = ["ping_511", "realrate_8x511", "commit_1km", "sweep_255", "ping_511_18k", "multipath_511"]
 
 TIMEOUT_SECONDS = 3000
 

@@ -156,7 +156,7 @@ def float_sweep(kind, chips, carrier_hz, taps, table=None, steps=64, shape=None)
     return float(np.max(np.abs(errors))) / signal.SAMPLE_RATE * 1e6
 
 
-def study(steps):
+def study(steps=64):
     taps = frontend.ddc_coefficients().astype(float)
     table = frontend.bias_table()
     reference = signal.code_chips("kasami63", 3)
@@ -198,11 +198,12 @@ def main(argv=None):
     parser.add_argument("--table", type=int, metavar="SHIFT", help="also derive a correction table over |delta| >> SHIFT")
     parser.add_argument("--corrected", action="store_true", help="apply the committed correction table")
     parser.add_argument("--family", default="single", help="code family of the measured ping")
-    parser.add_argument("--study", action="store_true",
-                        help="separate the causes of the bias in float64 and measure what the design leaves")
+    parser.add_argument("--study", type=int, metavar="DELAYS",
+                        help="separate the causes of the bias in float64 over DELAYS delays, and measure what the "
+                        "design leaves")
     args = parser.parse_args(argv)
     if args.study:
-        return study(PERIOD * args.steps // 2)
+        return study(args.study)
     state = "with" if args.corrected else "without"
     print(f"measuring {8 * args.steps} fractional delays over one decimation period, {state} the correction",
           flush=True)

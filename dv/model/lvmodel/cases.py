@@ -178,6 +178,8 @@ def provisional_frames(scene, config, bank):
     last = 0.0
     for ping in scene.pings:
         first = float(np.max(scene.arrivals(ping))) - scene.start_index
+        if ping.echo:
+            first += float(ping.echo["delay_ms"]) * 1e-3 * signal.SAMPLE_RATE
         length = config.code_len[ping.code]
         margin = bank.window + 64 * length + 8 * config.w_det + 320
         last = max(last, first + margin)
