@@ -282,7 +282,7 @@ def check(tally, figures, entries, pings, nearest_ping, channels):
     """Compare the block's arrivals in its records with the float64 model of the same samples."""
     print("rms arrival error against the float64 model", flush=True)
     tally.check(abs(figures["snr_db"] - figures["snr_target_db"]) <= SNR_TOLERANCE_DB,
-                f"per-sample SNR {figures['snr_db']:.2f} dB, wanted {figures['snr_target_db']:.2f} dB")
+                f"per-sample SNR {figures['snr_db']:.2f} dB, wanted {figures['snr_target_db']:.2f} dB", kind="snr")
 
     # Collect the block's error for every ping and channel
     block_table = [[None] * channels for _ in pings]
@@ -298,15 +298,15 @@ def check(tally, figures, entries, pings, nearest_ping, channels):
     missing_block = sum(value is None for row in block_table for value in row)
     missing_float = sum(value is None for row in float_table for value in row)
     tally.check(missing_block == 0, f"block timed {len(pings) * channels - missing_block} of "
-                f"{len(pings) * channels} ping arrivals")
+                f"{len(pings) * channels} ping arrivals", kind="rms_arrivals")
     tally.check(missing_float == 0, f"float64 model timed {len(pings) * channels - missing_float} of "
-                f"{len(pings) * channels} ping arrivals")
+                f"{len(pings) * channels} ping arrivals", kind="rms_arrivals")
     block_rms = rms(block_table)
     float_rms = rms(float_table)
     ratio = block_rms / float_rms if float_rms > 0 else float("inf")
     tally.check(ratio <= figures["ratio_limit"],
                 f"rms error {block_rms:.3f} us against float64 {float_rms:.3f} us, ratio {ratio:.3f} "
-                f"(limit {figures['ratio_limit']})")
+                f"(limit {figures['ratio_limit']})", kind="rms_ratio")
     print(f"measured rms arrival error {block_rms:.3f} us, float64 {float_rms:.3f} us, ratio {ratio:.3f}")
     return ratio
 
