@@ -103,6 +103,29 @@ tag of that channel, so tags refer to the arrival of sound at the hydrophone.
 The reported arrival time of a code is the time at which its first chip
 arrived.
 
+Digitizer and ping
+~~~~~~~~~~~~~~~~~~
+
+The block meets its timing accuracy on the signal that reaches it only when
+the digitizers and beacons behave as follows.
+
+- Each digitizer, with its hydrophone and preamplifier, has linear phase and a
+  flat response across the carrier plus or minus 12 kHz, and it band-limits
+  its output below 96 kHz. Its group delay is a constant number of input
+  samples, which you add to the cable delay in CABLE_DELAY.
+- The beacon modulates the carrier with a band-limited envelope. At offsets
+  of 18 kHz or more from the carrier, the spectrum of the ping is at least
+  60 dB below its peak. The ping then holds nothing near 0 Hz at any carrier
+  from 18 to 32 kHz, and its spectrum does not overlap its own mirror image.
+
+A beacon that switches the carrier phase instantaneously breaks the second
+condition. Its spectrum reaches through 0 Hz, and the part folded back onto
+the carrier distorts the correlation peak. On a carrier that is a multiple of
+3 kHz, every chip edge falls at the same carrier phase, so the distortion adds
+up over the code instead of averaging out. The arrival then moves by up to a
+few microseconds, by an amount that depends on the carrier phase at the chip
+edges. The Levee-TDOA datapath specification gives the measured figures.
+
 Registers
 ---------
 
