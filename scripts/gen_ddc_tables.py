@@ -12,10 +12,10 @@ SAMPLE_RATE = 192000.0
 TAPS = 63
 COEF_BITS = 18
 DC_GAIN_LOG2 = 17
-PASS_EDGE = 6000.0
-STOP_EDGE = 18000.0
-STOP_WEIGHT = 1000.0
-DESIGN_GRID = 4000
+CUTOFF_HZ = 5600.0
+WINDOW_BETA = 6.4
+STOP_EDGE = 12000.0
+STOP_LIMIT_DB = 60.0
 MEASURE_GRID = 20001
 
 SINE_ENTRIES = 256
@@ -26,24 +26,14 @@ OUTPUT = pathlib.Path(__file__).resolve().parent.parent / "rtl" / "lv_ddc_tables
 
 
 def _design_float():
-    """Weighted least-squares linear-phase lowpass, passband gain 1."""
-    half = (TAPS - 1) // 2
-    freq = np.linspace(0.0, SAMPLE_RATE / 2, DESIGN_GRID)
-    basis = np.cos(np.outer(2 * np.pi * freq / SAMPLE_RATE, np.arange(half + 1)))
-    target = (freq <= PASS_EDGE).astype(float)
-    weight = np.where(freq <= PASS_EDGE, 1.0, np.where(freq >= STOP_EDGE, STOP_WEIGHT, 0.0))
-    root = np.sqrt(weight)
-    amp = np.linalg.lstsq(basis * root[:, None], target * root, rcond=None)[0]
-    taps = np.zeros(TAPS)
-    taps[half] = amp[0]
-    for k in range(1, half + 1):
-        taps[half - k] = amp[k] / 2
-        taps[half + k] = amp[k] / 2
-    return taps
+    """Sinc low-pass cut off at CUTOFF_HZ under a Kaiser window, unit gain at DC."""
+    n = np.arange(TAPS) - (TAPS - 1) / 2
+    taps = np.sinc(2 * CUTOFF_HZ / SAMPLE_RATE * n) * np.kaiser(TAPS, WINDOW_BETA)
+    return taps / taps.sum()
 
 
 def fir_coefficients():
-    """63 symmetric integer taps; the centre tap makes the sum exactly 2**17."""
+    """Symmetric integer taps, with the centre tap making the sum exactly 2**17."""
     taps = _design_float()
     scaled = taps / taps.sum() * 2**DC_GAIN_LOG2
     coefs = [int(math.floor(v + 0.5)) for v in scaled]
@@ -64,15 +54,16 @@ def quarter_sine():
     ]
 
 
-def measure(coefs):
-    """Return (stopband attenuation dB, passband ripple dB) relative to DC."""
-    freq = np.linspace(0.0, SAMPLE_RATE / 2, MEASURE_GRID)
+def gain_db(coefs, freq):
     taps = np.asarray(coefs, dtype=float)
-    phase = np.exp(-2j * np.pi * np.outer(freq, np.arange(TAPS)) / SAMPLE_RATE)
-    gain = np.abs(phase @ taps) / taps.sum()
-    stop = gain[freq >= STOP_EDGE].max()
-    passband = gain[freq <= PASS_EDGE]
-    return -20 * math.log10(stop), 20 * math.log10(passband.max() / passband.min())
+    phase = np.exp(-2j * np.pi * np.outer(np.atleast_1d(freq), np.arange(TAPS)) / SAMPLE_RATE)
+    return 20 * np.log10(np.abs(phase @ taps) / taps.sum())
+
+
+def measure(coefs):
+    """Return the worst gain from STOP_EDGE to half the sample rate, in dB relative to DC."""
+    freq = np.linspace(STOP_EDGE, SAMPLE_RATE / 2, MEASURE_GRID)
+    return float(gain_db(coefs, freq).max())
 
 
 def render():
@@ -118,14 +109,15 @@ def main():
     parser.add_argument("--check", action="store_true", help="compare the committed table file with a fresh copy")
     args = parser.parse_args()
 
-    print("designing 63-tap decimating filter")
+    print(f"designing the {TAPS}-tap decimating filter")
     coefs = fir_coefficients()
-    attenuation, ripple = measure(coefs)
+    stop = measure(coefs)
     print(f"coefficient sum {sum(coefs)}, range {min(coefs)} to {max(coefs)}")
-    print(f"stopband attenuation {attenuation:.2f} dB over 18-96 kHz")
-    print(f"passband ripple {ripple:.4f} dB over 0-6 kHz")
-    if attenuation < 60.0:
-        print("FAIL: stopband attenuation below 60 dB")
+    for freq in (3000.0, 6000.0, 9000.0):
+        print(f"gain {gain_db(coefs, freq)[0]:.2f} dB at {freq / 1000:g} kHz")
+    print(f"gain at most {stop:.2f} dB from {STOP_EDGE / 1000:g} to {SAMPLE_RATE / 2000:g} kHz")
+    if stop > -STOP_LIMIT_DB:
+        print(f"FAIL: stopband gain above -{STOP_LIMIT_DB:g} dB")
         return 1
 
     text = render()
