@@ -135,6 +135,11 @@ unit-fpe:
 unit-corr:
 	$(PYTHON) dv/unit/corr/run.py --jobs $(JOBS) --build $(BUILD)/corr
 
+# Float64 study of the arrival bias and the DDC filter trade
+.PHONY: bias-study
+bias-study:
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.bias --study 64
+
 # Generated tables match their generators
 .PHONY: check-tables
 check-tables:

@@ -59,6 +59,7 @@ TOP_CASES = [
     "sweep_27k",
     "sweep_30k",
     "sweep_32k",
+    "sweep_switched_24k",
     "sweep_127",
     "multipath_127",
     "multipath_255",

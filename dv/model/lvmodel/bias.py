@@ -16,6 +16,12 @@ STUDY_CODES = [("kasami63", member) for member in range(8)] + [("gold127", 0), (
 # Envelope low-passes (pass and stop edges in Hz) of pings rolled off inside the signal band
 STUDY_SHAPES = [(12000.0, 18000.0), (6000.0, 12000.0), (3000.0, 9000.0)]
 DIGITIZER_BAND_HZ = 80000.0
+FIRST_PATH_RATIO = 10.0 ** -1.2
+GRID_CARRIERS = [18000.0, 21000.0, 24000.0, 27000.0, 30000.0]
+EDGE_PHASES_DEG = [0.0, 2.0, 4.0, 6.0, 8.0, 10.0, 15.0, 45.0]
+EDGE_LIMIT_US = 1.0
+MULTIPATH_CODES = [("gold127", 2), ("mseq255", 1), ("gold511", 4)]
+NOISE_RUNS = 600
 
 
 def measure(steps=64, family="single", member=0, carrier_hz=CARRIER_HZ, waveform="shaped", amplitude=TABLE_AMPLITUDE,
@@ -126,15 +132,22 @@ def study_wave(kind, chips, carrier_hz, phase, times, delay, shape=None):
     return signal.shaped_wave(chips, carrier_hz, phase, times, delay, shaper=shaper)
 
 
+def first_peak(power):
+    # Take the earliest local peak within 12 dB of the highest, as the detector does
+    inner = np.arange(1, len(power) - 1)
+    peaks = inner[(power[inner - 1] < power[inner]) & (power[inner] >= power[inner + 1])]
+    return int(peaks[np.nonzero(power[peaks] >= power[peaks].max() * FIRST_PATH_RATIO)[0][0]])
+
+
 def float_arrival(wave, times, carrier_hz, taps, chips, table=None):
-    """Arrival in input samples from the float64 DDC, correlator and three-point interpolation of the
-    strongest peak, decimating on the frames with index 0 mod 8."""
+    """Arrival in input samples from the float64 DDC, correlator, first-path choice and three-point
+    interpolation, decimating on the frames with index 0 mod 8."""
     mixed = wave * np.exp(-2j * np.pi * carrier_hz / signal.SAMPLE_RATE * times)
     filtered = np.convolve(mixed, taps)[:len(times)]
     take = np.nonzero(times.astype(np.int64) % PERIOD == 0)[0]
     kernel = frontend.code_kernel(chips, len(chips)).astype(float)
     power = np.abs(np.convolve(filtered[take], kernel)[:len(take)])**2
-    n = int(np.argmax(power))
+    n = first_peak(power)
     a, b, c = power[n - 1], power[n], power[n + 1]
     delta = (c - a) / (2.0 * (2.0 * b - a - c))
     if table is not None and delta != 0.0:
@@ -145,15 +158,76 @@ def float_arrival(wave, times, carrier_hz, taps, chips, table=None):
     return tag + PERIOD * delta
 
 
-def float_sweep(kind, chips, carrier_hz, taps, table=None, steps=64, shape=None):
-    """Peak error in us over `steps` delays spread over one decimation period."""
+def float_points(kind, chips, carrier_hz, taps, table=None, steps=64, shape=None, phase=None):
+    """(fraction of the decimation period, error in input samples) for `steps` delays."""
     times = np.arange(len(chips) * signal.SAMPLES_PER_CHIP + 1200, dtype=float)
-    errors = []
+    points = []
     for step in range(steps):
         delay = 400.0 + PERIOD * step / steps
-        wave = study_wave(kind, chips, carrier_hz, 0.7 + 0.1 * step, times, delay, shape)
-        errors.append(float_arrival(wave, times, carrier_hz, taps, chips, table) - delay)
-    return float(np.max(np.abs(errors))) / signal.SAMPLE_RATE * 1e6
+        start = 0.7 + 0.1 * step if phase is None else phase
+        wave = study_wave(kind, chips, carrier_hz, start, times, delay, shape)
+        points.append(((delay % PERIOD) / PERIOD, float_arrival(wave, times, carrier_hz, taps, chips, table) - delay))
+    return np.array(sorted(points))
+
+
+def float_sweep(kind, chips, carrier_hz, taps, table=None, steps=64, shape=None, phase=None):
+    """Peak error in us over `steps` delays spread over one decimation period."""
+    points = float_points(kind, chips, carrier_hz, taps, table, steps, shape, phase)
+    return float(np.max(np.abs(points[:, 1]))) / signal.SAMPLE_RATE * 1e6
+
+
+def float_table(taps, steps):
+    # Measure the correction on a single shaped chip, as the table generator does in fixed point
+    points = float_points("shaped", signal.code_chips("single", 0), CARRIER_HZ, taps, None, steps)
+    return correction_table(points, frontend.BIAS_SHIFT)[0]
+
+
+def multipath_error(taps, table, chips, steps):
+    # Add an echo 10 dB stronger and 8 ms later, at four echo phases, and time the direct path
+    times = np.arange(len(chips) * signal.SAMPLES_PER_CHIP + 3000, dtype=float)
+    lag = 8e-3 * signal.SAMPLE_RATE
+    worst = 0.0
+    for step in range(steps // 4):
+        delay = 400.0 + PERIOD * step / (steps // 4)
+        for echo_phase in (0.0, 0.5 * np.pi, np.pi, 1.5 * np.pi):
+            wave = (signal.shaped_wave(chips, 24000.0, 0.7 + 0.1 * step, times, delay)
+                    + 10.0**0.5 * signal.shaped_wave(chips, 24000.0, 0.7 + 0.1 * step + echo_phase, times, delay + lag))
+            error = float_arrival(wave, times, 24000.0, taps, chips, table) - delay
+            worst = max(worst, abs(error))
+    return worst / signal.SAMPLE_RATE * 1e6
+
+
+def noise_sd(taps, table, runs, seed=5):
+    # Time shaped pings at 0 dB per-sample SNR and remove each run's noise-free error
+    rng = np.random.default_rng(seed)
+    chips = signal.code_chips("kasami63", 0)
+    times = np.arange(len(chips) * signal.SAMPLES_PER_CHIP + 1200, dtype=float)
+    errors = []
+    for run in range(runs):
+        delay = 400.0 + PERIOD * (run % 16) / 16
+        clean = signal.shaped_wave(chips, CARRIER_HZ, rng.uniform(0.0, 2.0 * np.pi), times, delay)
+        reference = float_arrival(clean, times, CARRIER_HZ, taps, chips, table)
+        noisy = clean + rng.normal(0.0, np.sqrt(0.5), len(clean))
+        errors.append(float_arrival(noisy, times, CARRIER_HZ, taps, chips, table) - reference)
+    return float(np.std(errors)) / signal.SAMPLE_RATE * 1e6
+
+
+def candidate_filters():
+    """The committed filter and two rejected designs of the same length, each with its DC gain of 1."""
+    size = frontend.DDC_TAPS
+    n = np.arange(size) - (size - 1) / 2
+    spread = signal.SAMPLE_RATE / (2.0 * np.pi * 2800.0)
+    gaussian = np.exp(-0.5 * (n / spread)**2) * np.kaiser(size, 3.0)
+
+    # Least squares, flat to 6 kHz, free from 6 to 18 kHz, weighted 1,000 from 18 kHz
+    freq = np.linspace(0.0, signal.SAMPLE_RATE / 2.0, 4000)
+    basis = np.cos(np.outer(2.0 * np.pi * freq / signal.SAMPLE_RATE, np.arange((size + 1) // 2)))
+    weight = np.sqrt(np.where(freq <= 6000.0, 1.0, np.where(freq >= 18000.0, 1000.0, 0.0)))
+    amplitude = np.linalg.lstsq(basis * weight[:, None], (freq <= 6000.0) * weight, rcond=None)[0]
+    wide = np.concatenate((amplitude[:0:-1] / 2.0, [amplitude[0]], amplitude[1:] / 2.0))
+    committed = frontend.ddc_coefficients().astype(float)
+    return {"committed": committed / committed.sum(), "gaussian 2.8 kHz": gaussian / gaussian.sum(),
+            "wide 6 kHz": wide / wide.sum()}
 
 
 def study(steps=64):
@@ -189,6 +263,36 @@ def study(steps=64):
         value = float_sweep("shaped", reference, CARRIER_HZ, taps, table, steps, shape)
         print(f"measured residual for a ping flat to {shape[0] / 1000:g} kHz, stopband from {shape[1] / 1000:g} kHz: "
               f"{value:.3f} us", flush=True)
+
+    # Find how close to a carrier peak or zero crossing a hard-switched chip edge must fall
+    print("hard-switched box-car pings, committed filter and table, by carrier phase psi at the chip edges")
+    tolerance = None
+    within = True
+    for psi in EDGE_PHASES_DEG:
+        worst = 0.0
+        for mirror in (psi, 90.0 - psi):
+            for carrier in GRID_CARRIERS:
+                worst = max(worst, float_sweep("boxcar", reference, carrier, taps, table, steps, None,
+                                               np.radians(mirror)))
+        print(f"psi {psi:4.1f} and {90.0 - psi:4.1f} degrees: {worst:.3f} us over the grid carriers", flush=True)
+        within = within and worst <= EDGE_LIMIT_US
+        if within:
+            tolerance = psi
+    print(f"measured chip-edge tolerance for {EDGE_LIMIT_US:g} us: {tolerance} degrees from a carrier peak or zero "
+          "crossing")
+
+    # Compare the committed filter with the designs it replaced
+    print("filter trade, float64, each filter with its own single-chip table")
+    for name, candidate in candidate_filters().items():
+        own = float_table(candidate, steps)
+        shapes = max(float_sweep("shaped", reference, CARRIER_HZ, candidate, own, steps, shape)
+                     for shape in STUDY_SHAPES)
+        echoes = [multipath_error(candidate, own, signal.code_chips(family, member), steps)
+                  for family, member in MULTIPATH_CODES]
+        spread = noise_sd(candidate, own, NOISE_RUNS)
+        print(f"measured {name}: worst residual over ping shapes {shapes:.3f} us, multipath "
+              + ", ".join(f"{len(signal.code_chips(f, m))} chips {e:.2f} us" for (f, m), e in zip(MULTIPATH_CODES, echoes))
+              + f", 0 dB sd {spread:.2f} us", flush=True)
     return 0
 
 
