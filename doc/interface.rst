@@ -106,25 +106,31 @@ arrived.
 Digitizer and ping
 ~~~~~~~~~~~~~~~~~~
 
-The block meets its timing accuracy on the signal that reaches it only when
-the digitizers and beacons behave as follows.
+The block meets its timing accuracy only when the digitizers and the beacons
+behave as follows.
 
 - Each digitizer, with its hydrophone and preamplifier, has linear phase and a
   flat response across the carrier plus or minus 12 kHz, and it band-limits
   its output below 96 kHz. Its group delay is a constant number of input
   samples, which you add to the cable delay in CABLE_DELAY.
-- The beacon modulates the carrier with a band-limited envelope. At offsets
-  of 18 kHz or more from the carrier, the spectrum of the ping is at least
-  60 dB below its peak. The ping then holds nothing near 0 Hz at any carrier
-  from 18 to 32 kHz, and its spectrum does not overlap its own mirror image.
+- The beacon shapes its chips before it mixes them up to the carrier. The
+  complex envelope of the ping is the chip sequence through a real,
+  linear-phase low-pass pulse, times a constant phase, and its spectrum is at
+  least 60 dB below its peak at offsets of 18 kHz or more from the carrier.
+  The arrival time is that of the centre of the pulse on the first chip edge.
 
-A beacon that switches the carrier phase instantaneously breaks the second
-condition. Its spectrum reaches through 0 Hz, and the part folded back onto
-the carrier distorts the correlation peak. On a carrier that is a multiple of
-3 kHz, every chip edge falls at the same carrier phase, so the distortion adds
-up over the code instead of averaging out. The arrival then moves by up to a
-few microseconds, by an amount that depends on the carrier phase at the chip
-edges. The Levee-TDOA datapath specification gives the measured figures.
+These are properties of the transmitted ping that you can ask of a beacon
+supplier. No band limit at the receiver can stand in for the second one. A
+beacon that switches the carrier phase instantaneously puts part of its
+spectrum through 0 Hz and back onto the carrier, inside the band, where it
+distorts the correlation peak. On a carrier that is a multiple of 3 kHz (and
+within about 1/(code duration) of one), every chip edge falls at the same
+carrier phase, so the distortion adds up over the code. The error then goes
+as ``|sin(2*psi)|``, where psi is the carrier phase at the chip edges. A
+hard-switched beacon is timed within the specification only if its chips
+change sign within the tolerance on psi, from a carrier peak or zero
+crossing, that the Levee-TDOA datapath specification gives with the measured
+figures.
 
 Registers
 ---------
