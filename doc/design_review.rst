@@ -113,3 +113,42 @@ Second review
      - high
      - A discontinuity ends every open detector window and holdoff at the next update, and progress markers hold back the time until every channel has been updated after the gap.
      - detector unit test (cut window, held marker), ``top_gap_near``, ``top_gap_far``
+
+Front-end change review
+-----------------------
+
+The change that made the timing use case hold at every carrier (the ping
+assumption, the DDC filter and the bias table) was reviewed by one reviewer
+who had the requirements and the change plan. The plan proposed a Gaussian
+filter of 2.8 kHz standard deviation, and FE3 and FE4 led to the filter in
+the datapath specification instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - FE1
+     - A hard-switched 63-chip ping with chip edges at a carrier phase of 45 degrees misses 2 us on every carrier of the 3 kHz grid (4.8 us at 18 kHz, 3.2 us at 30 kHz) and near it (3.7 us at 18.01 kHz), not only at 18 kHz.
+     - high
+     - The interface specification states that a hard-switched beacon must switch within 4 degrees of a carrier peak or zero crossing, measured over the grid carriers. Hard-switched cases that miss stay in the suite as known issues with their figures.
+     - ``make bias-study`` (edge phase sweep), ``top_sweep_switched_24k`` (edges at the carrier peaks), ``top_carrier_18k`` (known issue)
+   * - FE2
+     - The band limit was stated for the received signal. A hard-switched ping band-passed at the receiver to the carrier plus or minus 18 kHz meets it and still gives 4.5 us at 18 kHz, because the image lies inside the band.
+     - high
+     - The assumption is a property of the transmitted ping: chips shaped by a real linear-phase low-pass before they are mixed up to the carrier, or hard-switched within the edge tolerance of FE1.
+     - ``top_sweep_18k`` to ``top_sweep_32k``, ``top_sweep_22k7``, ``top_sweep_127``, ``top_sweep_255`` (long run), ``top_ping_511_18k`` (long run)
+   * - FE3
+     - The Gaussian filter halves the peak's relative curvature, so an echo 10 dB stronger and 8 ms later moves the direct-path time about twice as far (Gold 511: 2.4 to 4.8 us).
+     - medium
+     - A filter trade in the float64 model chose a Kaiser-windowed sinc cut off at 5.6 kHz, at least 60 dB down from 12 kHz, which loses less under the echo (511 chips: 4.98 us against 6.66 us for the Gaussian). Each multipath case reports the direct path or is listed with its figure, and the datapath specification gives the shortest code length for which the echo case holds.
+     - ``make bias-study`` (filter trade), ``top_multipath_127``, ``top_multipath_255``, ``top_multipath_511`` (long run)
+   * - FE4
+     - The plan gave only the loss of processing gain. At 0 dB per-sample SNR the rms arrival error rises with a narrower filter, by a factor of 1.28 for the Gaussian.
+     - low
+     - The datapath specification gives the 0 dB figure of the chosen filter, the Gaussian and the previous filter.
+     - ``make bias-study`` (0 dB column), ``top_snr_0db``
