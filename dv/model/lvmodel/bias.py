@@ -290,9 +290,10 @@ def study(steps=64):
         echoes = [multipath_error(candidate, own, signal.code_chips(family, member), steps)
                   for family, member in MULTIPATH_CODES]
         spread = noise_sd(candidate, own, NOISE_RUNS)
-        print(f"measured {name}: worst residual over ping shapes {shapes:.3f} us, multipath "
-              + ", ".join(f"{len(signal.code_chips(f, m))} chips {e:.2f} us" for (f, m), e in zip(MULTIPATH_CODES, echoes))
-              + f", 0 dB sd {spread:.2f} us", flush=True)
+        lengths = [len(signal.code_chips(family, member)) for family, member in MULTIPATH_CODES]
+        echo_text = ", ".join(f"{length} chips {error:.2f} us" for length, error in zip(lengths, echoes))
+        print(f"measured {name}: worst residual over ping shapes {shapes:.3f} us, multipath {echo_text}, "
+              f"0 dB sd {spread:.2f} us", flush=True)
     return 0
 
 
