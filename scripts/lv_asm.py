@@ -213,6 +213,11 @@ def solve3(blk, p, q, one):
     det = blk.fma(p[0, 2], c02, blk.fma(p[0, 1], c01, blk.mul(p[0, 0], c00)), name="det")
     inv_det = blk.div(one, det, name="inv_det")
     adj = [[c00, c01, c02], [c01, c11, c12], [c02, c12, c22]]
+    blk.last_adjugate = (adj, inv_det)
+    return apply_adjugate(blk, adj, inv_det, q)
+
+
+def apply_adjugate(blk, adj, inv_det, q):
     out = []
     for k in range(3):
         acc = blk.fma(adj[k][2], q[2], blk.fma(adj[k][1], q[1], blk.mul(adj[k][0], q[0])))
@@ -275,6 +280,7 @@ def build_program():
     for cname in ("ONE", "HALF", "EPS", "MARGIN_REL", "MARGIN_ABS"):
         consts[cname] = b0.const(cname)
     one, half = consts["ONE"], consts["HALF"]
+    tiny = b0.mul(consts["EPS"], consts["EPS"], name="tiny")
     zero = b0.cvt("NONE", name="zero")
     count = b0.cvt("COUNT", name="count")
     inv_m = b0.div(one, count, name="inv_m")
@@ -292,16 +298,28 @@ def build_program():
 
     # LDL^T elimination with pivot test
     singular = None
+    tau = b0.const(TAU_NAME, name="tau")
     u = dict(a)
     inv_piv = []
     mult = {}
     for k in range(4):
-        thr = b0.mul(a[k, k], consts["EPS"], name="piv_thr")
-        if singular is None:
-            singular = b0.cmp("LE", u[k, k], thr, pin=PRED_SINGULAR, name="singular")
+        pivot = u[k, k]
+        if k == 3:
+            # Floor a vanishing fourth pivot, so that theta stays finite on the
+            # line that the range start follows
+            thr = b0.mul(a[k, k], tau, name="piv_thr")
+            square = b0.cmp("LE", pivot, thr, name="square")
+            square = b0.sel(square, b0.unary("NEG", one), one, name="square_sign")
+            least = b0.fma(a[k, k], tiny, tiny, name="pivot_least")
+            vanishing = b0.cmp("LE", pivot, least, name="pivot_vanishing")
+            pivot = b0.sel(vanishing, least, pivot, name="pivot_floor")
         else:
-            singular = b0.cmp("LE", u[k, k], thr, sticky_on=singular, name="singular")
-        inv_piv.append(b0.div(one, u[k, k], name="inv_piv"))
+            thr = b0.mul(a[k, k], consts["EPS"], name="piv_thr")
+            if singular is None:
+                singular = b0.cmp("LE", pivot, thr, pin=PRED_SINGULAR, name="singular")
+            else:
+                singular = b0.cmp("LE", pivot, thr, sticky_on=singular, name="singular")
+        inv_piv.append(b0.div(one, pivot, name="inv_piv"))
         for i in range(k + 1, 4):
             mult[i, k] = b0.mul(u[k, i], inv_piv[k], name="l")
             for j in range(i, 4):
@@ -352,17 +370,21 @@ def build_program():
     for k in range(3):
         mismatch = b0.fma(theta[k], theta[k], mismatch, neg_a=True, name="mismatch")
     change = solve3(b0, pm, [b0.mul(g[k], mismatch, name="q2") for k in range(3)], one)
-    neg_rad = None
     chan = []
+    radicand = None
     for k in range(3):
         sq = b0.fma(theta[k], theta[k], change[k], name="square")
-        if neg_rad is None:
-            neg_rad = b0.cmp("LT", sq, zero, pin=PRED_NEG_RADICAND, name="neg_radicand")
-        else:
-            neg_rad = b0.cmp("LT", sq, zero, sticky_on=neg_rad, name="neg_radicand")
         neg = b0.cmp("LT", sq, zero, name="neg")
         rad = b0.sel(neg, zero, sq, name="radicand")
         chan.append(b0.unary("CPYS", b0.sqrt(rad, name="root"), theta[k], name=f"chan{k}"))
+        if radicand is None:
+            radicand = sq
+        else:
+            radicand = b0.sel(neg, sq, radicand, name="radicand_min")
+
+    start = range_start(b0, rows, theta, delta, mult, a[3, 3], consts, zero, inv_m, mismatch,
+                        square, radicand, singular)
+    chan = [b0.sel(start["use"], start["p"][k], chan[k], name=f"start{k}") for k in range(3)]
 
     # Loop entry state
     for k in range(3):
@@ -375,7 +397,7 @@ def build_program():
     p_in = [b1.live_in(f"p{k}", pin_p[k]) for k in range(3)]
     j_in = b1.live_in("j_prev", pin_j)
     div_in = b1.live_in("diverged", PRED_DIVERGED, pred=True)
-    r0, ir0 = slot_range(b1, p_in, one)
+    r0, ir0 = slot_range(b1, p_in, one, tiny)
     u0 = [b1.mul(p_in[k], ir0, name="u0") for k in range(3)]
     rows = []
     for j in range(1, SLOTS):
@@ -401,7 +423,7 @@ def build_program():
     diverged = b2.live_in("diverged", PRED_DIVERGED, pred=True)
     magic = b2.const("MAGIC", name="magic")
     pq = [b2.sub(b2.add(p_in[k], magic), magic, name="p_grid") for k in range(3)]
-    r0, c0, hir0 = slot_range_exact(b2, pq, one, half)
+    r0, c0, hir0 = slot_range_exact(b2, pq, one, half, tiny)
     ir0 = b2.add(hir0, hir0, name="inv_r")
     u0 = [b2.mul(pq[k], ir0, name="u0") for k in range(3)]
     rows = []
@@ -424,6 +446,7 @@ def build_program():
     j3 = cost(b2, rows, "e", sums["e"], inv_m, name="j")
     diverged = diverge_check(b2, j_in, j3, consts, diverged)
     dx = solve3(b2, hm, gv, one)
+    adj, inv_det = b2.last_adjugate
     p4 = [b2.add(pq[k], dx[k], name=f"taylor{k}") for k in range(3)]
     q4 = b2.fma(p4[2], p4[2], b2.fma(p4[1], p4[1], b2.mul(p4[0], p4[0])))
     taylor_range = b2.sqrt(q4, name="taylor_range")
@@ -444,6 +467,7 @@ def build_program():
     j4 = cost(b2, rows, "e_next", sum_e, inv_m, name="j")
     diverged = diverge_check(b2, j3, j4, consts, diverged)
 
+
     # Reported fix, absolute coordinates
     chan_q = b2.fma(chan[2], chan[2], b2.fma(chan[1], chan[1], b2.mul(chan[0], chan[0])))
     chan_range = b2.sqrt(chan_q, name="chan_range")
@@ -463,17 +487,106 @@ def build_program():
     return [b0, b1, b2], pin_out
 
 
-def ldl_solve(blk, rhs, mult, u, inv_piv):
+TAU_NAME = "THETA_MIN"
+
+
+def range_start(blk, rows, theta, delta, mult, a33, consts, zero, inv_m, mismatch, square,
+                radicand, singular):
+    one = consts["ONE"]
+    # R0 direction, N^-1 c = L^-T l3
+    pb2 = mult[3, 2]
+    pb1 = blk.fma(mult[2, 1], pb2, mult[3, 1], neg_a=True, name="pb")
+    pb0 = blk.fma(mult[2, 0], pb2, blk.fma(mult[1, 0], pb1, mult[3, 0], neg_a=True),
+                  neg_a=True, name="pb")
+    pb = [pb0, pb1, pb2]
+
+    # Quadratic a u^2 - 2 b u - mismatch = 0 for r = theta_r + u on the line
+    # theta_xyz - u pb, centred on step 1 so that a steep line keeps its precision
+    qa = blk.fma(pb[2], pb[2], blk.fma(pb[1], pb[1], blk.fma(pb[0], pb[0], one, neg_c=True)),
+                 name="qa")
+    qb = blk.fma(theta[2], pb[2], blk.fma(theta[1], pb[1], blk.fma(theta[0], pb[0], theta[3])),
+                 name="qb")
+    disc = blk.fma(qb, qb, blk.mul(qa, mismatch), name="disc")
+    neg = blk.cmp("LT", disc, zero, name="disc_neg")
+    root = blk.sqrt(blk.sel(neg, zero, disc), name="disc_root")
+    q = blk.add(qb, blk.unary("CPYS", root, qb), name="qq")
+    steps = [blk.div(q, qa, name="u1"),
+             blk.div(blk.unary("NEG", mismatch, name="offset"), q, name="u2")]
+
+    # Step nearest the minimum of the linear residual along the line. The
+    # residual at step 1 is the exact one of the refinement moved by the
+    # correction, because the fourth pivot of A is unreliable here.
+    res_rows = []
+    for row in rows:
+        acc = blk.fma(row[0], delta[0], row["res"], neg_a=True, name="rho_t")
+        acc = blk.fma(row[1], delta[1], acc, neg_a=True, name="rho_t")
+        acc = blk.fma(row[2], delta[2], acc, neg_a=True, name="rho_t")
+        rho_t = blk.fma(row[3], delta[3], acc, neg_a=True, name="rho_t")
+        acc = blk.fma(row[0], pb[0], row[3], neg_a=True, name="rho_b")
+        acc = blk.fma(row[1], pb[1], acc, neg_a=True, name="rho_b")
+        rho_b = blk.fma(row[2], pb[2], acc, neg_a=True, name="rho_b")
+        res_rows.append({"t": rho_t, "b": rho_b})
+    total = col_sums(blk, res_rows, ["t", "b"])
+    mean_b = blk.mul(total["b"], inv_m, name="mean_b")
+    sums = dot_chains(blk, res_rows, {"bb": ("b", "b"), "tb": ("t", "b")})
+    spread_b = blk.fma(mean_b, total["b"], sums["bb"], neg_a=True, name="spread_b")
+    cross = blk.mul(blk.fma(mean_b, total["t"], sums["tb"], neg_a=True), consts["HALF"],
+                    name="cross")
+    inf = blk.const("INF", name="inf")
+    dist = []
+    for u in steps:
+        gap = blk.unary("ABS", blk.fma(spread_b, u, cross, neg_c=True), name="gap")
+        r = blk.add(theta[3], u, name="r_cand")
+        # A NaN range fails this compare too, so it is never admissible
+        fine = blk.cmp("LE", zero, r, name="r_fine")
+        dist.append(blk.sel(fine, gap, inf, name="dist"))
+    second = blk.cmp("LT", dist[1], dist[0], name="second")
+    u = blk.sel(second, steps[1], steps[0], name="u_start")
+    p = [blk.fma(u, pb[k], theta[k], neg_a=True, name="p_start") for k in range(3)]
+
+    # Range start when A is near singular or step 2 met a negative radicand
+    near = blk.cmp("LT", square, zero, name="near_singular")
+    steer = blk.sel(near, square, radicand, name="steer")
+    use = blk.cmp("LT", steer, zero, name="use")
+
+    # A disc below zero by less than its rounding is a double root, not a miss
+    slack = blk.mul(blk.mul(qa, blk.mul(theta[3], theta[3])), consts["EPS"], name="disc_slack")
+    disc_low = blk.add(disc, slack, name="disc_low")
+    used_rad = blk.sel(use, disc_low, radicand, name="used_radicand")
+    blk.cmp("LT", used_rad, zero, pin=PRED_NEG_RADICAND, name="neg_radicand")
+
+    # Both roots admissible and at least a metre apart on a line whose
+    # residual hardly changes: two solutions that binary32 cannot tell apart
+    floor = blk.mul(blk.mul(a33, consts["EPS"]), consts["MARGIN_ABS"], name="ambiguity_floor")
+    apart = blk.sub(steps[0], steps[1], name="root_gap")
+    apart_sq = blk.mul(blk.mul(apart, apart), blk.add(qa, one), name="root_gap_sq")
+    close = blk.cmp("LT", apart_sq, one, name="roots_close")
+    level = blk.sel(close, inf, spread_b, name="ambiguity_level")
+    both = blk.cmp("LT", blk.add(dist[0], dist[1]), inf, name="both_admissible")
+    level = blk.sel(both, level, inf, name="ambiguity_level")
+    level = blk.sel(use, level, inf, name="ambiguity_level")
+    singular = blk.cmp("LE", level, floor, sticky_on=singular, name="singular")
+    return {"use": use, "p": p}
+
+
+def ldl_solve(blk, rhs, mult, u, inv_piv, n=4):
+    # With u given, back-substitute with D L^T, otherwise scale by 1/D first
     rhs = list(rhs)
-    for k in range(4):
-        for i in range(k + 1, 4):
+    for k in range(n):
+        for i in range(k + 1, n):
             rhs[i] = blk.fma(mult[i, k], rhs[k], rhs[i], neg_a=True, name="fwd")
-    x = [None] * 4
-    for i in reversed(range(4)):
-        acc = rhs[i]
-        for j in range(3, i, -1):
-            acc = blk.fma(u[i, j], x[j], acc, neg_a=True, name="bs")
-        x[i] = blk.mul(acc, inv_piv[i], name="sol")
+    x = [None] * n
+    for i in reversed(range(n)):
+        if u is None:
+            acc = blk.mul(rhs[i], inv_piv[i], name="scaled_fwd")
+            for j in range(n - 1, i, -1):
+                acc = blk.fma(mult[j, i], x[j], acc, neg_a=True, name="bs")
+            x[i] = acc
+        else:
+            acc = rhs[i]
+            for j in range(n - 1, i, -1):
+                acc = blk.fma(u[i, j], x[j], acc, neg_a=True, name="bs")
+            x[i] = blk.mul(acc, inv_piv[i], name="sol")
     return x
 
 
@@ -495,14 +608,16 @@ def step1_residual(blk, s, j, twice):
     return blk.add(big, blk.sub(lows, tail), name="res")
 
 
-def slot_range(blk, av, one):
-    q = blk.fma(av[2], av[2], blk.fma(av[1], av[1], blk.mul(av[0], av[0])), name="q")
+def slot_range(blk, av, one, tiny=None):
+    # tiny keeps 1/q finite for a target on the reference hydrophone
+    first = blk.mul(av[0], av[0]) if tiny is None else blk.fma(av[0], av[0], tiny)
+    q = blk.fma(av[2], av[2], blk.fma(av[1], av[1], first), name="q")
     r = blk.sqrt(q, name="r")
     inv_q = blk.div(one, q, name="inv_q")
     return r, blk.mul(r, inv_q, name="inv_r")
 
 
-def slot_range_exact(blk, av, one, half):
+def slot_range_exact(blk, av, one, half, tiny=None):
     # Range as r + c with |q - (r + c)^2| near 2^-48 q. The grid point makes every
     # coordinate difference exact, and both Fast2Sum steps meet their order
     # condition because rr is at least every square up to one rounding.
@@ -510,7 +625,7 @@ def slot_range_exact(blk, av, one, half):
     sq_err = [blk.fma(av[k], av[k], sq[k], neg_c=True, name="sq_err") for k in range(3)]
     q = blk.add(blk.add(sq[0], sq[1]), sq[2], name="q")
     r = blk.sqrt(q, name="r")
-    inv_q = blk.div(half, q, name="half_inv_q")
+    inv_q = blk.div(half, q if tiny is None else blk.add(q, tiny), name="half_inv_q")
     hir = blk.mul(r, inv_q, name="half_inv_r")
     rr = blk.mul(r, r, name="rr")
     rr_err = blk.fma(r, r, rr, neg_c=True, name="rr_err")
@@ -991,8 +1106,8 @@ def ext_value(ext, job, consts):
     return d & 0xFF
 
 
-# Float64 Chan plus four Taylor iterations, on the same quantized inputs
-def reference_solve(rel, d, count):
+# Float64 solve of the same algorithm, on the same quantized inputs
+def solve_float64(rel, d, count, iterations=TAYLOR_LOOPS + 1):
     s = np.array(rel[1:], dtype=float)
     dv = np.array(d[1:], dtype=float)
     m = float(count)
@@ -1000,32 +1115,109 @@ def reference_solve(rel, d, count):
     g = np.column_stack([s, dv])
     h = 0.5 * (np.sum(s * s, axis=1) - dv * dv)
     a = g.T @ w @ g
-    theta = np.linalg.solve(a, g.T @ w @ h)
-    t = np.where(np.abs(theta) < 2.0 ** -6, np.copysign(2.0 ** -6, theta), theta)
+    b = g.T @ w @ h
+    consts = dict(CONSTS)
+    result = {"singular": False, "neg_radicand": False, "diverged": False}
+
+    # LDL^T pivots of step 1
+    pivots = []
+    u = a.copy()
+    for k in range(4):
+        pivots.append(u[k, k])
+        if u[k, k] != 0.0:
+            u[k + 1:, k + 1:] -= np.outer(u[k + 1:, k], u[k, k + 1:]) / u[k, k]
+    result["singular"] = any(pivots[k] <= consts["EPS"] * a[k, k] for k in range(3))
+    if result["singular"]:
+        return result
+    square = pivots[3] <= a[3, 3] * consts[TAU_NAME]
+    floor = (a[3, 3] + 1.0) * consts["EPS"] ** 2
+    if pivots[3] <= floor:
+        # Same floored fourth pivot as the program, so theta stays on the line
+        lower = np.eye(4)
+        work = a.copy()
+        diag = []
+        for k in range(4):
+            diag.append(work[k, k] if k < 3 else floor)
+            for i in range(k + 1, 4):
+                lower[i, k] = work[k, i] / work[k, k]
+                work[i, i:] -= lower[i, k] * work[k, i:]
+        forward = np.linalg.solve(lower, b)
+        theta = np.linalg.solve(lower.T, forward / np.array(diag))
+    else:
+        theta = np.linalg.solve(a, b)
+
+    # Chan step 2
+    t = np.where(np.abs(theta) < consts["THETA_MIN"],
+                 np.copysign(consts["THETA_MIN"], theta), theta)
     dm = np.diag(1.0 / t)
     wp = dm @ a @ dm / 4.0
     gp = np.vstack([np.eye(3), np.ones(3)])
     sq = np.linalg.solve(gp.T @ wp @ gp, gp.T @ wp @ theta ** 2)
-    p = np.copysign(np.sqrt(np.maximum(sq, 0.0)), theta[:3])
-    for _ in range(4):
+    chan = np.copysign(np.sqrt(np.maximum(sq, 0.0)), theta[:3])
+
+    # Range start on the line theta_xyz - u pb, r = theta_r + u
+    pb = np.linalg.solve(a[:3, :3], a[:3, 3])
+    qa = pb @ pb - 1.0
+    qb = theta[:3] @ pb + theta[3]
+    mismatch = theta[3] ** 2 - theta[:3] @ theta[:3]
+    disc = qb * qb + qa * mismatch
+    q = qb + math.copysign(math.sqrt(max(disc, 0.0)), 1.0 if qb == 0.0 else qb)
+    with np.errstate(divide="ignore", invalid="ignore"):
+        steps = [np.float64(q) / qa, np.float64(-mismatch) / q]
+    rho_t = h - s @ theta[:3] - dv * theta[3]
+    rho_b = dv - s @ pb
+    spread = rho_b @ w @ rho_b
+    cross = rho_t @ w @ rho_b
+    dist = [abs(spread * step - cross) if theta[3] + step >= 0.0 else math.inf
+            for step in steps]
+    step = steps[1] if dist[1] < dist[0] else steps[0]
+    use = square or np.any(sq < 0.0)
+    start = theta[:3] - step * pb if use else chan
+    slack = qa * theta[3] ** 2 * consts["EPS"]
+    result["neg_radicand"] = bool((disc + slack if use else np.min(sq)) < 0.0)
+    result["range_start"] = bool(use)
+    admissible = all(theta[3] + u >= 0.0 for u in steps)
+    apart = (steps[0] - steps[1]) ** 2 * (qa + 1.0) >= 1.0
+    if use and admissible and apart and spread <= a[3, 3] * consts["EPS"] * consts["MARGIN_ABS"]:
+        result["singular"] = True
+        return result
+
+    # Gauss-Newton from the start, with the cost test of every iteration
+    p = start.copy()
+    cost_prev = math.inf
+    for k in range(iterations + 1):
         rv = np.linalg.norm(p - s, axis=1)
-        r0 = np.linalg.norm(p)
-        e = dv - (rv - r0)
+        r0 = max(np.linalg.norm(p), 2.0 ** -18)
+        e = dv - (rv - np.linalg.norm(p))
+        cost_now = e @ w @ e
+        if cost_now > consts["MARGIN_REL"] * cost_prev + consts["MARGIN_ABS"]:
+            result["diverged"] = True
+        cost_prev = cost_now
+        if k == iterations:
+            break
         jac = (p - s) / rv[:, None] - p / r0
         p = p + np.linalg.solve(jac.T @ w @ jac, jac.T @ w @ e)
-    return p
+    final = start if result["diverged"] else p
+    result.update(start=start, fix=final, range=float(np.linalg.norm(final)),
+                  cost=float(cost_prev))
+    return result
 
 
-def make_job(rng, spread, n_present=8):
+def reference_solve(rel, d, count):
+    return solve_float64(rel, d, count).get("fix")
+
+
+def make_job(rng, spread, n_present=8, width=1000.0):
     speed_q16 = 1500 * 65536
     scale = (speed_q16 * 2 ** 25 + 192000) // 384000
     origin = rng.uniform(-500, 500, 2)
     base = rng.uniform(-40, -5)
-    xy = origin + rng.uniform(0, 1000, (8, 2))
+    xy = origin + rng.uniform(0, width, (8, 2))
     z = base - rng.uniform(0, spread, 8)
     coords = np.round(np.column_stack([xy, z]) * 4096).astype(np.int64)
     zmin, zmax = base - spread, base
-    target = np.array([*(origin + rng.uniform(100, 900, 2)), rng.uniform(zmin - 5, zmax + 5)])
+    target = np.array([*(origin + rng.uniform(0.1 * width, 0.9 * width, 2)),
+                       rng.uniform(zmin - 5, zmax + 5)])
     present = sorted(rng.choice(8, n_present, replace=False))
     dist = np.linalg.norm(coords / 4096.0 - target, axis=1)
     ref = min(present, key=lambda c: dist[c])
@@ -1061,45 +1253,86 @@ def symmetric_job():
     return job, target
 
 
-def check(doc, seed, cases):
-    # Fields 1 km across with 2 to 200 m of height spread; one fix in four uses 5 to 7 channels
-    rng = np.random.default_rng(seed)
-    worst = 0.0
-    passed = failed = 0
-    for spread in (2.0, 10.0, 50.0, 200.0):
-        for k in range(cases):
-            n_present = 8 if k % 4 else int(rng.integers(5, 8))
-            job, _ = make_job(rng, spread, n_present)
-            got = run_ops(doc, job)
-            pos = np.array([bits_f32(got[key]) for key in ("x", "y", "z")])
-            rel = [[v / 4096.0 for v in r] for r in job["rel"]]
-            d = [v / 2.0 ** 20 for v in job["d"]]
-            ref = reference_solve(rel, d, job["count"]) + np.array(job["ref"]) / 4096.0
-            err = float(np.linalg.norm(pos - ref))
-            flags = [key for key in ("singular", "diverged", "nonfinite") if got[key]]
-            if err <= 0.005 and not flags:
-                passed += 1
-                worst = max(worst, err)
-            else:
-                failed += 1
-                print(f"check: FAIL spread {spread} m, fix {k}, {n_present} channels: "
-                      f"error {err * 1000:.3f} mm, flags {flags}")
-        print(f"check: spread {spread:5.1f} m done, worst error so far {worst * 1000:.3f} mm")
-    # Mirror-symmetric field, whose x terms cancel in Chan's first step
-    job, target = symmetric_job()
+def check_one(doc, seed, number, five):
+    # One random fix: field 100 m to 1 km across, 2 to 200 m of height spread
+    rng = np.random.default_rng([seed, number])
+    spread = float(np.exp(rng.uniform(np.log(2.0), np.log(200.0))))
+    width = float(rng.uniform(100.0, 1000.0))
+    arrivals = 5 if number < five else int(rng.integers(6, 9))
+    job, target = make_job(rng, spread, arrivals, width)
     got = run_ops(doc, job)
     pos = np.array([bits_f32(got[key]) for key in ("x", "y", "z")])
-    err = float(np.linalg.norm(pos - target))
-    flags = [key for key in ("singular", "diverged", "nonfinite") if got[key]]
-    if np.all(np.isfinite(pos)) and err <= 0.005 and not flags:
-        passed += 1
-        worst = max(worst, err)
-        print(f"check: symmetric field, error {err * 1000:.3f} mm")
-    else:
-        failed += 1
-        print(f"check: FAIL symmetric field: position {pos}, error {err * 1000:.3f} mm, flags {flags}")
-    print(f"check: worst fix error {worst * 1000:.3f} mm against the float64 solve")
-    print(f"{passed} passed, {failed} failed")
+    rel = [[v / 4096.0 for v in r] for r in job["rel"]]
+    d = [v / 2.0 ** 20 for v in job["d"]]
+    ref = np.array(job["ref"]) / 4096.0
+    solved = solve_float64(rel, d, job["count"])
+    flags = [key for key in ("singular", "neg_radicand", "diverged", "nonfinite") if got[key]]
+    valid = not got["singular"] and not got["nonfinite"]
+    to_float64 = float(np.linalg.norm(pos - (solved["fix"] + ref))) if "fix" in solved else math.inf
+    to_truth = float(np.linalg.norm(pos - target))
+    float64_truth = float(np.linalg.norm(solved["fix"] + ref - target)) if "fix" in solved else math.inf
+    return {"number": number, "arrivals": arrivals, "spread": spread, "width": width,
+            "flags": flags, "valid": valid, "to_float64": to_float64, "to_truth": to_truth,
+            "float64_truth": float64_truth}
+
+
+def _check_chunk(args):
+    seed, numbers, five = args
+    doc = ops()
+    return [check_one(doc, seed, number, five) for number in numbers]
+
+
+def check(seed, fixes, five, jobs):
+    # Random noise-free fixes through the operation list, against float64 and the truth
+    import multiprocessing
+
+    limit = 0.005
+    chunks = [(seed, list(range(k, min(k + 250, fixes))), five) for k in range(0, fixes, 250)]
+    results = []
+    counts = {"float64": 0, "status": 0, "truth": 0}
+    worst = {"float64": 0.0, "truth": 0.0}
+    with multiprocessing.Pool(max(1, jobs)) as pool:
+        for part in pool.imap(_check_chunk, chunks):
+            for item in part:
+                results.append(item)
+                failed = []
+                if not item["to_float64"] <= limit:
+                    counts["float64"] += 1
+                    failed.append(f"{item['to_float64'] * 1000:.3f} mm from float64")
+                if item["flags"]:
+                    counts["status"] += 1
+                    failed.append("status " + " ".join(item["flags"]))
+                if item["valid"] and not item["to_truth"] <= limit:
+                    counts["truth"] += 1
+                    failed.append(f"VALID {item['to_truth'] * 1000:.3f} mm from the target "
+                                  f"(float64 {item['float64_truth'] * 1000:.3f} mm)")
+                if failed:
+                    print(f"check: FAIL fix {item['number']}, {item['arrivals']} arrivals, "
+                          f"{item['width']:.0f} m field, {item['spread']:.1f} m spread: "
+                          + ", ".join(failed), flush=True)
+                else:
+                    worst["float64"] = max(worst["float64"], item["to_float64"])
+                    worst["truth"] = max(worst["truth"], item["to_truth"])
+            print(f"check: {len(results)} of {fixes} fixes, worst passing "
+                  f"{worst['float64'] * 1000:.3f} mm from float64, "
+                  f"{worst['truth'] * 1000:.3f} mm from the target", flush=True)
+    # Mirror-symmetric field, whose x terms cancel in Chan's first step
+    job, target = symmetric_job()
+    got = run_ops(ops(), job)
+    pos = np.array([bits_f32(got[key]) for key in ("x", "y", "z")])
+    error = float(np.linalg.norm(pos - target))
+    flags = [key for key in ("singular", "neg_radicand", "diverged", "nonfinite") if got[key]]
+    symmetric_ok = error <= limit and not flags
+    print(f"check: symmetric field {error * 1000:.3f} mm from the target, flags {flags}"
+          + ("" if symmetric_ok else ", FAIL"))
+    five_count = sum(1 for item in results if item["arrivals"] == 5)
+    print(f"check: {fixes} fixes, {five_count} with exactly five arrivals")
+    print(f"check: {counts['float64']} more than 5 mm from float64, {counts['status']} with a "
+          f"status bit, {counts['truth']} VALID more than 5 mm from the target")
+    failed = sum(1 for item in results if not item["to_float64"] <= limit or item["flags"]
+                 or (item["valid"] and not item["to_truth"] <= limit))
+    failed += 0 if symmetric_ok else 1
+    print(f"{fixes + 1 - failed} passed, {failed} failed")
     return failed == 0
 
 
@@ -1109,7 +1342,9 @@ def main():
     parser.add_argument("--ops", help="write the scheduled operation list as JSON")
     parser.add_argument("--check", action="store_true",
                         help="run the op list through softfloat against a float64 solve")
-    parser.add_argument("--cases", type=int, default=25, help="fixes per field height spread")
+    parser.add_argument("--fixes", type=int, default=200, help="random fixes to check")
+    parser.add_argument("--five", type=int, default=50, help="fixes with exactly five arrivals")
+    parser.add_argument("--jobs", type=int, default=1, help="processes for the check")
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
     asm = assemble()
@@ -1131,7 +1366,7 @@ def main():
             json.dump(doc, fh, indent=1)
         print(f"lv_asm: wrote {args.ops}")
     if args.check:
-        return 0 if check(doc, args.seed, args.cases) else 1
+        return 0 if check(args.seed, args.fixes, args.five, args.jobs) else 1
     return 0
 
 

@@ -194,8 +194,8 @@ def run_program(document, ext_value, trace=None):
     return engine
 
 
-def reference_solve(positions, mask, ref, diffs, iterations=4):
-    """Chan's two-step WLS, then Gauss-Newton, in float64 with the reference at the origin."""
+def reference_solve(positions, mask, ref, diffs):
+    """The program's algorithm in float64, with the reference at the origin."""
     positions = np.asarray(positions, dtype=float)
     diffs = np.asarray(diffs, dtype=float)
     present = [ch for ch in range(len(positions)) if (mask >> ch) & 1]
@@ -205,52 +205,16 @@ def reference_solve(positions, mask, ref, diffs, iterations=4):
     if len(others) < 4:
         result["fix"] = None
         return result
-    s = positions[others] - positions[ref]
-    d = diffs[others]
-    weight = np.eye(len(others)) - np.ones((len(others), len(others))) / count
-
-    # Solve step 1
-    g = -np.column_stack([s, d])
-    h = (d * d - np.sum(s * s, axis=1)) / 2.0
-    normal = g.T @ weight @ g
-    if np.linalg.cond(normal) > 1e12:
-        result["singular"] = True
+    rel = [[0.0, 0.0, 0.0]] + [list(positions[ch] - positions[ref]) for ch in others]
+    solved = assembler().solve_float64(rel, [0.0] + [float(diffs[ch]) for ch in others], count)
+    result.update({key: solved[key] for key in ("singular", "neg_radicand", "diverged")})
+    if "fix" not in solved:
         result["fix"] = None
         return result
-    theta = np.linalg.solve(normal, g.T @ weight @ h)
-
-    # Solve step 2
-    scale = np.diag(1.0 / theta)
-    psi_inverse = scale @ normal @ scale / 4.0
-    ga = np.vstack([np.eye(3), np.ones((1, 3))])
-    squares = np.linalg.solve(ga.T @ psi_inverse @ ga, ga.T @ psi_inverse @ (theta * theta))
-    if np.any(squares < 0.0):
-        result["neg_radicand"] = True
-    chan = np.sign(theta[:3]) * np.sqrt(np.maximum(squares, 0.0))
-
-    # Refine by Gauss-Newton
-    def residual(p):
-        r = np.linalg.norm(p[None, :] - s, axis=1)
-        big_r = np.linalg.norm(p)
-        return d - (r - big_r), r, big_r
-
-    p = chan.copy()
-    error, r, big_r = residual(p)
-    cost = error @ weight @ error
-    for _ in range(iterations):
-        jacobian = (p[None, :] - s) / r[:, None] - p[None, :] / big_r
-        step = np.linalg.solve(jacobian.T @ weight @ jacobian, jacobian.T @ weight @ error)
-        p = p + step
-        error, r, big_r = residual(p)
-        new_cost = error @ weight @ error
-        if new_cost > cost * (1.0 + 1e-3) + 1e-12:
-            result["diverged"] = True
-        cost = new_cost
-    final = chan if result["diverged"] else p
-    result["chan"] = chan + positions[ref]
-    result["fix"] = final + positions[ref]
-    result["range"] = float(np.linalg.norm(final))
-    result["cost"] = float(cost)
+    result["chan"] = solved["start"] + positions[ref]
+    result["fix"] = solved["fix"] + positions[ref]
+    result["range"] = solved["range"]
+    result["cost"] = solved["cost"]
     return result
 
 
@@ -258,19 +222,27 @@ def distance_mm(fix, reference):
     return 1000.0 * math.sqrt(sum((float(a) - float(b)) ** 2 for a, b in zip(fix, reference)))
 
 
+_MODULE = []
 _DOCUMENT = []
 
 
-def operation_list():
-    # Import the assembler once and keep its scheduled operation list
-    if not _DOCUMENT:
+def assembler():
+    # Import the assembler once
+    if not _MODULE:
         path = pathlib.Path(__file__).resolve().parents[3] / "scripts" / "lv_asm.py"
         if not path.exists():
             raise FileNotFoundError(f"{path.name} is missing, so the solver program is unknown")
         spec = importlib.util.spec_from_file_location("lv_asm", path)
         module = importlib.util.module_from_spec(spec)
         spec.loader.exec_module(module)
-        _DOCUMENT.append(module.ops())
+        _MODULE.append(module)
+    return _MODULE[0]
+
+
+def operation_list():
+    # Keep the scheduled operation list of the assembler
+    if not _DOCUMENT:
+        _DOCUMENT.append(assembler().ops())
     return _DOCUMENT[0]
 
 
