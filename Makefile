@@ -148,6 +148,24 @@ check-tables:
 unit-solver-program:
 	$(PYTHON) scripts/lv_asm.py --check
 
+# Solver against the model, engine write by engine write
+SOLVE_SOURCES := rtl/lv_pkg.sv rtl/if/lv_geom_if.sv rtl/if/lv_stream_if.sv rtl/if/lv_fpe_if.sv \
+	+incdir+rtl $(addprefix rtl/,$(shell cat rtl/lv_fpe.f)) rtl/lv_solve.sv \
+	dv/checkers/lv_fpe_checker.sv dv/checkers/lv_solve_checker.sv dv/unit/solve/lv_solve_tb.sv
+
+.PHONY: unit-solve solver-check
+unit-solve:
+	@mkdir -p $(BUILD)/solve
+	$(PYTHON) dv/unit/solve/solve_cases.py --out $(BUILD)/solve
+	$(VERILATOR_BUILD) --top-module lv_solve_tb -Mdir $(BUILD)/solve/obj -o Vtb $(SOLVE_SOURCES) \
+		> $(BUILD)/solve/build.log 2>&1 || (tail -30 $(BUILD)/solve/build.log; exit 1)
+	$(BUILD)/solve/obj/Vtb +stim=$(BUILD)/solve/stim.txt +expect=$(BUILD)/solve/expect.txt \
+		+verilator+rand+reset+2 $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/solve.dat)
+
+# Random fixes through the operation list, outside continuous integration
+solver-check:
+	$(PYTHON) scripts/lv_asm.py --check --fixes 20000 --five 5000 --jobs $(JOBS)
+
 .PHONY: unit-assoc-full unit-assoc-proof
 unit-assoc-full unit-assoc-proof: unit-assoc-%:
 	@mkdir -p $(BUILD)/assoc/$*
