@@ -217,6 +217,20 @@ def solve3(blk, p, q, one):
     return apply_adjugate(blk, adj, inv_det, q)
 
 
+def dot_tree(blk, left, right):
+    # Pairwise sum of products, for a shorter chain than one FMA after another
+    terms = []
+    for k in range(0, len(left), 2):
+        term = blk.mul(left[k], right[k], name="dot")
+        if k + 1 < len(left):
+            term = blk.fma(left[k + 1], right[k + 1], term, name="dot")
+        terms.append(term)
+    while len(terms) > 1:
+        terms = [blk.add(terms[k], terms[k + 1], name="dot") if k + 1 < len(terms) else terms[k]
+                 for k in range(0, len(terms), 2)]
+    return terms[0]
+
+
 def apply_adjugate(blk, adj, inv_det, q):
     out = []
     for k in range(3):
@@ -310,7 +324,7 @@ def build_program():
             thr = b0.mul(a[k, k], tau, name="piv_thr")
             square = b0.cmp("LE", pivot, thr, name="square")
             square = b0.sel(square, b0.unary("NEG", one), one, name="square_sign")
-            least = b0.fma(a[k, k], tiny, tiny, name="pivot_least")
+            least = b0.fma(a[k, k], consts["EPS"], tiny, name="pivot_least")
             vanishing = b0.cmp("LE", pivot, least, name="pivot_vanishing")
             pivot = b0.sel(vanishing, least, pivot, name="pivot_floor")
         else:
@@ -442,14 +456,12 @@ def build_program():
         row = {k: b2.sub(uj[k], u0[k], name="jac") for k in range(3)}
         row.update(e=e, u=uj, hir=hirj)
         rows.append(row)
-    hm, gv, sums, _ = weighted_normal(b2, rows, "e", inv_m, 3)
+    hm, gv, sums, scaled = weighted_normal(b2, rows, "e", inv_m, 3)
     j3 = cost(b2, rows, "e", sums["e"], inv_m, name="j")
     diverged = diverge_check(b2, j_in, j3, consts, diverged)
     dx = solve3(b2, hm, gv, one)
-    adj, inv_det = b2.last_adjugate
-    p4 = [b2.add(pq[k], dx[k], name=f"taylor{k}") for k in range(3)]
-    q4 = b2.fma(p4[2], p4[2], b2.fma(p4[1], p4[1], b2.mul(p4[0], p4[0])))
-    taylor_range = b2.sqrt(q4, name="taylor_range")
+    adjugate, inv_det = b2.last_adjugate
+    p4 = [b2.add(pq[k], dx[k], name="step4") for k in range(3)]
 
     # Cost after the step, from a second-order expansion of every range about the grid point
     step_sq = b2.fma(dx[2], dx[2], b2.fma(dx[1], dx[1], b2.mul(dx[0], dx[0])), name="step_sq")
@@ -466,6 +478,20 @@ def build_program():
     sum_e = col_sums(b2, rows, ["e_next"])["e_next"]
     j4 = cost(b2, rows, "e_next", sum_e, inv_m, name="j")
     diverged = diverge_check(b2, j3, j4, consts, diverged)
+
+    # Solve once more with the same factors on the expanded residuals. This
+    # removes the quadratic error of a long last step, which a flat field
+    # magnifies into centimetres.
+    # The Jacobian rows are u_j - u_0, so the sums use the unit vectors that
+    # are still live rather than keeping every row of J
+    raw = {k: dot_tree(b2, [row["u"][k] for row in rows], [row["e_next"] for row in rows])
+           for k in range(3)}
+    shift = [b2.add(u0[k], scaled[k], name="rhs_shift") for k in range(3)]
+    gv2 = [b2.fma(shift[k], sum_e, raw[k], neg_a=True, name="rhs") for k in range(3)]
+    dx2 = apply_adjugate(b2, adjugate, inv_det, gv2)
+    p4 = [b2.add(p4[k], dx2[k], name=f"taylor{k}") for k in range(3)]
+    q4 = b2.fma(p4[2], p4[2], b2.fma(p4[1], p4[1], b2.mul(p4[0], p4[0])))
+    taylor_range = b2.sqrt(q4, name="taylor_range")
 
 
     # Reported fix, absolute coordinates
@@ -652,7 +678,7 @@ def two_sum(blk, a, b):
 
 # Static list scheduling
 PRESSURE_MARGIN = 8
-ALPHA = {"chan": 0.0, "taylor": 0.0, "final": 0.2}
+ALPHA = {"chan": 0.0, "taylor": 0.0, "final": 0.4}
 
 
 def schedule(blk, limit, alpha=0.0):
@@ -1130,7 +1156,7 @@ def solve_float64(rel, d, count, iterations=TAYLOR_LOOPS + 1):
     if result["singular"]:
         return result
     square = pivots[3] <= a[3, 3] * consts[TAU_NAME]
-    floor = (a[3, 3] + 1.0) * consts["EPS"] ** 2
+    floor = a[3, 3] * consts["EPS"] + consts["EPS"] ** 2
     if pivots[3] <= floor:
         # Same floored fourth pivot as the program, so theta stays on the line
         lower = np.eye(4)
