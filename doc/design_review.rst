@@ -113,3 +113,55 @@ Second review
      - high
      - A discontinuity ends every open detector window and holdoff at the next update, and progress markers hold back the time until every channel has been updated after the gap.
      - detector unit test (cut window, held marker), ``top_gap_near``, ``top_gap_far``
+
+Solver review
+-------------
+
+The changed solver plan (range start for five arrivals, the SINGULAR rule and
+the cycle budget) was reviewed by a reviewer who had only the requirements and
+that plan. The ids below belong to that review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - V1
+     - A 1 km field with 2 m of height spread has a vertical dilution of about 370 with five arrivals, so the plain binary32 iterations leave the fix centimetres off, and the single last step from there kept an error quadratic in the step.
+     - high
+     - The last iteration already forms compensated residuals from exact inputs. Its expanded residuals now feed a second solve with the same adjugate, which removes the quadratic error. T_SOLVE is 2,398. The fixes that still miss are listed under Accuracy in the solver specification.
+     - ``make solver-check``, ``unit_solver_program``
+   * - V2
+     - A fourth step-1 pivot of exactly 0 (a ring of hydrophones with the target at its centre, or about 2 in 10,000 five-arrival targets) turned theta and the whole range start into NaN.
+     - high
+     - The fourth pivot is floored at ``EPS A_33 + EPS**2``. Theta then stays finite and on the line that the range start follows.
+     - ``ring_centre`` in ``unit_solve``, ``make solver-check``
+   * - V3
+     - An ambiguity test on the ratio of the two root distances fired near every double root, where both candidates lead to the same fix, and flagged about 1 % of flat five-arrival fixes.
+     - high
+     - Ambiguity is declared only when both roots are admissible, lie at least 1 m apart and the residual along the line hardly changes (``B <= EPS MARGIN_ABS A_33``).
+     - ``near_singular_*`` in ``unit_solve``, ``make solver-check`` (status count)
+   * - V4
+     - The SINGULAR test compares each pivot with its own diagonal, so it depends on the frame. A tilted field with 2 m of height spread is flagged in a few per cent of cases, and a horizontal field with 2 cm of spread is never flagged.
+     - medium
+     - None in this revision. A test against the trace of N was tried, but in binary32 the third pivot of a tilted coplanar 1 km field is rounding noise of about 0.1 m2, the same size as the pivot of an in-scope 2 m field, so no threshold separates the two. The per-diagonal test with EPS = 2**-18 still flags every exactly coplanar or collinear set. The limit is listed as a known issue.
+     - ``flat_coplanar``, ``tilted_coplanar``, ``collinear`` in ``unit_solve``, ``top_coplanar``
+   * - V5
+     - A target on the reference hydrophone gives theta = 0, a 0/0 root and ``p/|p|`` = 0/0 in the iterations. A NaN root passed the negative-range test as admissible.
+     - medium
+     - A root is admissible only when ``0 <= r`` holds, which is false for NaN, the sign of a zero b is taken as positive, and ``EPS**2`` is added to ``|p|^2`` of the reference range in every iteration.
+     - ``target_on_hydrophone`` in ``unit_solve``
+   * - V6
+     - The second solve of V1 costs cycles on top of the range start, and the plan did not say how the close processing is spent when eight windows close at once.
+     - medium
+     - T_SOLVE is 2,398, inside the 2,400 of the plan. Eight solves and eight aborted records take 19,312 cycles, which leaves 688 cycles of T_FIX for the delay from the first close to its job.
+     - ``top_close_burst``, ``top_abort_burst``
+   * - V7
+     - The requirements report the Chan fix when Taylor diverges, but the plan reported the range start in that case.
+     - low
+     - The range start is Chan's closed form for as many equations as unknowns, and the specification names the Chan fix as the start that the iterations used, which is what DIVERGED reports.
+     - solver specification, Chan step 2

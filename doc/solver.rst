@@ -4,10 +4,14 @@ Levee-TDOA solver specification
 ``lv_solve`` turns each association job into one fix record. It is a
 microcode sequencer that drives the floating-point engine ``lv_fpe`` through
 one fixed program: Chan's two-step weighted least squares, then exactly four
-Gauss-Newton (Taylor) iterations. The program has no data-dependent control
-flow. Every decision is a select operation, and the only branch is the counted
-loop that repeats the first three Taylor iterations. Every solved job
-therefore takes the same number of cycles.
+Gauss-Newton (Taylor) iterations. When Chan's first step is close to singular,
+which happens on a surface of target positions when a job has exactly five
+arrivals, the iterations start instead from Chan's closed form for as many
+equations as unknowns (the range start). The program has no data-dependent
+control flow. Both starts are computed for every job and one is chosen by
+select operations, and the only branch is the counted loop that repeats the
+first three Taylor iterations. Every solved job therefore takes the same
+number of cycles.
 
 The program, its static schedule, its register allocation and the microcode
 ROM all come from ``scripts/lv_asm.py``. The assembler also writes the
@@ -44,11 +48,11 @@ in the following cycle.
 ==========  ======  ===========================================================
 constant    cycles  span
 ==========  ======  ===========================================================
-T_SOLVE     2347    job accepted to record offered, every job without ABORTED
+T_SOLVE     2398    job accepted to record offered, every job without ABORTED
 T_ABORT     16      job accepted to record offered, ABORTED jobs
 ==========  ======  ===========================================================
 
-T_SOLVE is made of 3 cycles of fetch, decode and ext select, 2338 program
+T_SOLVE is made of 3 cycles of fetch, decode and ext select, 2389 program
 cycles, and 6 cycles that read the four results, sample the predicates and
 build the record. An ABORTED job is never sent to the engine. Its record is
 built from the job alone. T_ABORT leaves the fix queue time to finish writing
@@ -107,12 +111,12 @@ index  name          value       use
 =====  ============  ==========  ============================================
 0      ONE           1.0         reciprocals
 1      HALF          0.5         halving, 0.5 / x reciprocals
-2      EPS           2**-18      singular pivot test
-3      THETA_MIN     2**-6 m     smallest step-1 coordinate used as a weight
+2      EPS           2**-18      singular pivot test, radicand slack, ambiguity floor
+3      THETA_MIN     2**-6       smallest step-1 coordinate used as a weight (m), and TAU
 4      MAGIC         6144.0      rounding to the 2**-11 m grid
 5      INF           +inf        cost before the first Taylor iteration
 6      MARGIN_REL    2.0         DIVERGED test
-7      MARGIN_ABS    2**-10 m2   DIVERGED test
+7      MARGIN_ABS    2**-10 m2   DIVERGED test, ambiguity floor
 =====  ============  ==========  ============================================
 
 Algorithm
@@ -130,8 +134,18 @@ Each row is ``g_j = (x_j, y_j, z_j, d_j)`` with
 ``h_j = (|s_j|^2 - d_j^2) / 2``, so that ``g_j . theta = h_j`` for
 ``theta = (x, y, z, r0)``. The normal equations ``A theta = b`` with
 ``A = G^T W G`` and ``b = G^T W h`` are factored by LDL^T without pivoting, in
-the order x, y, z, r0. SINGULAR is set when a pivot is at most EPS times the
-diagonal of A that it came from.
+the order x, y, z, r0. The leading 3x3 block of A is ``N = S^T W S``, m times
+the covariance of the present hydrophones, so the first three pivots describe
+the field alone. SINGULAR is set when one of them is at most EPS times the
+diagonal of A that it came from (coplanar or collinear hydrophones).
+
+The fourth pivot ``D4`` does not set a status bit. It is near zero when the
+target lies near the surface on which a five-arrival step 1 is singular. The
+job is then called near singular when ``D4 <= TAU A_33`` (TAU = 2**-6).
+``D4`` is replaced by ``EPS A_33 + EPS**2`` when it is no larger than that
+value. Below it, the binary32 ``D4`` is rounding noise, and the floor keeps
+theta finite and on the line that the range start follows, at a distance
+from the solution that binary32 still resolves.
 
 Binary32 normal equations lose most of the height information of a field with
 little height spread, which can put the fix on the mirror side of the
@@ -144,6 +158,40 @@ row residual is formed exactly as
 with every factor exact, products split by FMA and the large terms added by
 TwoSum. The correction solves ``A delta = G^T W (2 rho)`` with the same
 factors, and ``theta = t + delta / 2``.
+
+Range start
+~~~~~~~~~~~
+
+For a fixed reference range r, the first three normal equations give the
+position ``p(r) = N^-1 S^T W (h - d r)``, which is a line. The refined theta
+lies on it whatever the quality of its r0 component, because the fourth pivot
+enters only the last equation. The line is therefore written as
+``p = theta_xyz - u p_b`` with ``r = theta_r + u``, where
+``p_b = N^-1 S^T W d = L^-T l_3`` comes from the fourth row of L by three FMAs.
+The line is centred on theta rather than on r = 0 because in a flat field
+``p_b`` is steep (its z component reaches several hundred), and the r = 0 form
+would need about 10 digits.
+
+``|p|^2 = r^2`` on the line gives ``a u^2 - 2 b u - e = 0`` with
+``a = |p_b|^2 - 1``, ``b = theta_xyz . p_b + theta_r`` and the step-2 mismatch
+``e = theta_r^2 - |theta_xyz|^2``. With ``disc = b^2 + a e``, clamped at 0, the
+roots are ``u1 = q / a`` and ``u2 = -e / q``, ``q = b + sign(b) sqrt(disc)``.
+
+The root is chosen by the linear residual of all TDOA equations. On the line
+that residual is ``rho(u) = rho_t - u rho_B`` with
+``2 rho_t = 2 rho(t) - S delta_xyz - d delta_r`` (the exact residual of the
+refinement, moved by its correction) and ``rho_B = d - S p_b``. Its weighted
+square is smallest at ``u* = C / B`` with ``B = rho_B^T W rho_B`` and
+``C = rho_t^T W rho_B``, so the root with the smaller ``|B u - C|`` wins. A root
+whose range ``theta_r + u`` is negative or NaN is never chosen.
+
+The range start is used when the job is near singular or when a step-2
+radicand below is negative, and the Chan fix otherwise.
+
+Two roots can fit equally well. When the range start is used, both roots are
+admissible, they lie at least 1 m apart (``(u1 - u2)^2 (a + 1) >= 1``) and
+``B <= EPS MARGIN_ABS A_33``, the equations have two solutions that binary32
+cannot tell apart, and SINGULAR is set.
 
 Chan step 2
 ~~~~~~~~~~~
@@ -161,14 +209,22 @@ the 3x3 matrix is ``P_kl = w_kl + w_k3 + w_l3 + w_33`` and
 
 This equals Chan's step-2 solution ``(G'^T W' G')^-1 G'^T W' h'`` and keeps its
 rounding error proportional to the constraint mismatch. A negative ``q_k`` is
-clamped to 0 and sets NEG_RADICAND. The Chan fix is
+clamped to 0 and steers the start to the range start. The step-2 fix is
 ``sign(theta_k) sqrt(q_k)``.
+
+The Chan fix is the start that the iterations use: the step-2 fix, or the
+range start (Chan's closed form for as many equations as unknowns) when the
+job is near singular or step 2 met a negative radicand. NEG_RADICAND is set
+when the start used had a negative radicand, that is a step-2 radicand for
+the step-2 fix, or ``disc + EPS a theta_r^2 < 0`` for the range start. The
+slack covers the rounding of e, so a double root is not reported.
 
 Taylor iterations
 ~~~~~~~~~~~~~~~~~
 
 Iterations 1 to 3 run the loop body. At the fix p they form
-``r_j = |p - s_j|``, ``r_0 = |p|``, the residuals ``e_j = d_j - (r_j - r_0)``,
+``r_j = |p - s_j|``, ``r_0 = |p|`` (with ``EPS**2`` added to ``|p|^2`` so that a
+target on the reference hydrophone gives no NaN), the residuals ``e_j = d_j - (r_j - r_0)``,
 the Jacobian rows ``(p - s_j)/r_j - p/r_0``, ``H = J^T W J`` and
 ``g = J^T W e``, solve ``H dp = g`` by the adjugate and set ``p = p + dp``.
 The cost is ``J = e^T W e``.
@@ -185,7 +241,14 @@ Taylor fix.
 
 The cost after iteration 4 is taken from a second-order expansion of every
 range about the grid point, ``r(p + dp) = r + u.dp + (|dp|^2 - (u.dp)^2)/(2r)``,
-applied to the compensated residuals.
+applied to the compensated residuals. The same expanded residuals
+``e_next`` then give a second solve with the adjugate and determinant of
+iteration 4, ``dp2 = H^-1 J^T W e_next``, and the Taylor fix is
+``p + dp + dp2``. The plain iterations leave the fix a few centimetres off in
+a flat field with five arrivals, and one step from there keeps an error
+quadratic in the step that the second solve removes. Because the rows of J
+are ``u_j - u_0``, the right-hand side is formed from the unit vectors as
+``sum(u_j e_next_j) - (u_0 + sum(J)/m) sum(e_next)``.
 
 DIVERGED is set when any iteration grows the cost, that is when the cost after
 an iteration exceeds ``MARGIN_REL`` times the cost before it plus
@@ -194,7 +257,8 @@ an iteration exceeds ``MARGIN_REL`` times the cost before it plus
 Record values
 ~~~~~~~~~~~~~
 
-The reported fix is the Taylor fix, or the Chan fix when DIVERGED is set,
+The reported fix is the Taylor fix, or the Chan fix (the start used) when
+DIVERGED is set,
 plus the reference hydrophone's coordinates (REF_X, REF_Y, REF_Z). The range
 is ``|p|`` of the reported fix, from one square root. NONFINITE is set when
 any of x, y, z or range is not finite.
@@ -206,8 +270,8 @@ Status rules
 status bit      set by the solver when
 ==============  ============================================================
 VALID           none of SINGULAR, FEW, GAP, ABORTED and NONFINITE is set
-SINGULAR        a step-1 pivot fails the EPS test
-NEG_RADICAND    a step-2 radicand is negative
+SINGULAR        a hydrophone pivot fails the EPS test, or the range start is ambiguous
+NEG_RADICAND    the start used had a negative radicand
 FEW             copied from the job
 DIVERGED        an iteration grows the cost beyond the margins
 GAP             copied from the job
@@ -253,15 +317,15 @@ range differences, 0 otherwise).
 =========  =============  ===============================================
 block      cycles         content
 =========  =============  ===============================================
-chan       865            load, Chan step 1 with refinement, Chan step 2
+chan       879            load, Chan step 1 with refinement, range start, Chan step 2
 taylor     273, 3 times   Taylor iterations 1 to 3 (the counted loop)
-final      654            iteration 4, final cost, record values
+final      691            iteration 4 with its second solve, final cost, record values
 =========  =============  ===============================================
 
 Every block ends when all of its results are written, so the loop and the
 block boundaries need no interlock. The fetch jumps from the last word of the
-loop body back to its first word twice. The ROM has 1553 words (68,332 bits)
-and the long table 46 entries (1,058 bits).
+loop body back to its first word twice. The ROM has 1740 words (76,560 bits)
+and the long table 49 entries (1,127 bits).
 
 The schedule is static: a main operation issued in cycle t is read from cycle
 t + 6, a divide or square root from cycle t + 16, and each long unit takes one
@@ -277,7 +341,7 @@ Operation list
 
 ``scripts/lv_asm.py --ops FILE.json`` writes the scheduled program as a JSON
 object. ``lv_asm.ops()`` returns the same object to Python code. The loop is
-unrolled in the list. Cycle numbers count program cycles from 0 to 2337, and a
+unrolled in the list. Cycle numbers count program cycles from 0 to 2388, and a
 cycle without an entry issues nothing. The keys are these:
 
 - ``t_solve``, ``t_abort``, ``issue_offset`` (3, the cycles from job accept to
@@ -302,39 +366,65 @@ later. A sticky CMP ORs its result with the predicate's value at issue. After
 cycle ``program_cycles`` you read the result registers and predicates.
 ``lv_asm.run_ops`` does exactly this with softfloatpy.
 
+Observation points
+------------------
+
+The engine can be followed cycle by cycle from these signals. Cycle 0 is the
+cycle in which ``lv_solve`` accepts the job (``jobs.valid`` and ``jobs.ready``
+both high), and program cycle c is on the issue port in cycle c + 3.
+
+=====================================  ============================================================
+signal                                 meaning
+=====================================  ============================================================
+``lv_fpe_if.main_op``, ``long_op``     operation issued in this cycle, with ``ext_data`` beside it
+``lv_fpe.main_we``                     a main result is written in this cycle, 5 cycles after issue
+``lv_fpe.main_waddr``, ``main_wdata``  its register and value
+``lv_fpe.long_we``                     a divide or square root is written, 15 cycles after issue
+``lv_fpe.long_waddr``, ``long_wdata``  its register and value
+=====================================  ============================================================
+
+A result written in cycle w can be read by an operation issued in cycle w + 1.
+A CMP writes its predicate in the same cycle as a main write would be made,
+and does not raise ``main_we``.
+
+``lvmodel.solver.solve_trace(job, bank)`` returns the expected issues of one
+solve in order. Each entry holds the issue cycle (``cycle``, and
+``program_cycle``), the unit, the operation name, ``neg_a`` and ``neg_c``, the
+destination and source indices, the source values and the result as 32-bit
+integers, and ``write_cycle``, the cycle in which the write enable is high.
+The solver unit testbench compares every ``main_we`` and ``long_we`` write of
+``lv_fpe`` with this trace.
+
+Timing budget
+-------------
+
+The plan gave T_SOLVE at most 2,400 cycles, and T_SOLVE is 2,398. Every record
+must leave at its close plus T_FIX = 20,000 cycles even when eight windows
+close together and eight aborted windows follow them. The solver then works
+through eight solves and eight aborted records in turn, so
+``8 x 2,398 + 8 x 16 = 19,312`` cycles plus the delay from the first close to
+the first job must fit in 20,000, which leaves 688 cycles for that delay.
+``top_close_burst`` and ``top_abort_burst`` check that every record leaves
+exactly at its close plus T_FIX.
+
 Accuracy
 --------
 
 ``scripts/lv_asm.py --check`` steps the operation list through softfloatpy
-for random targets and compares every fix with a float64 NumPy solve of the
-same algorithm on the same quantized inputs (Q20.12 coordinates, Q11.20 range
-differences from Q20.12 TDOAs at 1500 m/s). Fields are 1 km across at random
-depths. Targets lie inside the field and within 5 m of the height range of the
-hydrophones. A check fails when the fix is more than 5 mm from the float64
-fix or carries SINGULAR, DIVERGED or NONFINITE.
+for random targets and compares every fix with the float64 solve of the same
+algorithm (``solve_float64``) on the same quantized inputs (Q20.12
+coordinates, Q11.20 range differences from Q20.12 TDOAs at 1500 m/s), and
+with the true target. Fields are 100 m to 1 km across with a height spread of
+2 to 200 m (log uniform), and targets lie inside the field and within 5 m of
+its height range. A fix fails when it is more than 5 mm from the float64 fix,
+when it carries any status bit, or when it is VALID and more than 5 mm from
+the target. The check also solves a mirror-symmetric field.
 
-==============  ========  =====  =====  ====================  ======
-height spread   channels  fixes  seed   worst passing (mm)    failed
-==============  ========  =====  =====  ====================  ======
-2 to 200 m      5 to 8    100    1      0.435                 0
-2 to 200 m      5 to 8    400    9      0.389                 0
-2 to 200 m      5 to 8    400    3      0.631                 1
-2 m             8         1000   21     1.703                 0
-2 m             5 to 7    1000   22     2.771                 7
-20 m            5 to 8    1000   23     0.079                 6
-==============  ========  =====  =====  ====================  ======
+``make unit-solver-program`` runs 200 fixes (50 with five arrivals) in every
+test run. ``make solver-check`` runs 20,000 (5,000 with five arrivals) and
+takes about 20 minutes on two processes, so it is outside the regular run.
 
-The first three rows are ``--check`` runs (``--cases 25`` and ``--cases 100``)
-over spreads of 2, 10, 50 and 200 m. The last three used the same generator
-and criterion with a fixed spread.
-
-Every failure in these runs has exactly five arrivals. Step 1 then has as many
-equations as unknowns, and it is singular for some target positions whatever
-the height spread. Near such a position the binary32 solve cannot find the
-right basin, and the record either carries SINGULAR or is off by metres. The
-failure in the seed-3 run is a five-arrival fix in a 200 m field that was
-accurate (0.007 mm) but was reported SINGULAR. A coplanar field, flat or
-tilted, is reported SINGULAR in every case tried.
+RESULTS_TABLE
 
 Regenerating the ROM
 --------------------
