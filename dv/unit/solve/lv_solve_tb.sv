@@ -35,17 +35,23 @@ module lv_solve_tb;
   logic clk;
   logic rst_n;
 
-  lv_geom_if #(.N_CH(N_CH)) geom (
+  lv_geom_if #(
+      .N_CH(N_CH)
+  ) geom (
       .clk  (clk),
       .rst_n(rst_n)
   );
 
-  lv_stream_if #(.payload_t(job_t)) jobs (
+  lv_stream_if #(
+      .payload_t(job_t)
+  ) jobs (
       .clk  (clk),
       .rst_n(rst_n)
   );
 
-  lv_stream_if #(.payload_t(fix_t)) fixes (
+  lv_stream_if #(
+      .payload_t(fix_t)
+  ) fixes (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -55,7 +61,9 @@ module lv_solve_tb;
       .rst_n(rst_n)
   );
 
-  lv_solve #(.N_CH(N_CH)) dut (
+  lv_solve #(
+      .N_CH(N_CH)
+  ) dut (
       .clk  (clk),
       .rst_n(rst_n),
       .geom (geom),
@@ -154,9 +162,23 @@ module lv_solve_tb;
       $display("solve: cannot open %s or %s", stim_path, expect_path);
       $fatal(1);
     end
-    while (!$feof(fd)) begin
-      got = $fscanf(fd, "%s %h %h %h %h %h %h %h %h %d\n", name, field[0], field[1], field[2],
-                    field[3], field[4], field[5], field[6], field[7], delay);
+    while (!$feof(
+        fd
+    )) begin
+      got = $fscanf(
+          fd,
+          "%s %h %h %h %h %h %h %h %h %d\n",
+          name,
+          field[0],
+          field[1],
+          field[2],
+          field[3],
+          field[4],
+          field[5],
+          field[6],
+          field[7],
+          delay
+      );
       if (got != 10) break;
       item = '{default: '0, name: ""};
       item.name = name;
@@ -240,9 +262,10 @@ module lv_solve_tb;
       if (seen[k] != want[k]) begin
         case_errors++;
         if (shown < 3 && errors + case_errors <= REPORT_LIMIT) begin
-          $display("  %s: write %0d is unit %0d cycle %0d reg %0d data %h, model unit %0d cycle %0d reg %0d data %h",
-                   item.name, k, seen[k].unit, seen[k].cycle, seen[k].addr, seen[k].data,
-                   want[k].unit, want[k].cycle, want[k].addr, want[k].data);
+          $display(
+              "  %s: write %0d is unit %0d cycle %0d reg %0d data %h, model unit %0d cycle %0d reg %0d data %h",
+              item.name, k, seen[k].unit, seen[k].cycle, seen[k].addr, seen[k].data, want[k].unit,
+              want[k].cycle, want[k].addr, want[k].data);
           shown++;
         end
       end
