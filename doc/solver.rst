@@ -404,8 +404,14 @@ close together and eight aborted windows follow them. The solver then works
 through eight solves and eight aborted records in turn, so
 ``8 x 2,398 + 8 x 16 = 19,312`` cycles plus the delay from the first close to
 the first job must fit in 20,000, which leaves 688 cycles for that delay.
-``top_close_burst`` and ``top_abort_burst`` check that every record leaves
-exactly at its close plus T_FIX.
+
+Association hands the first job of a burst to the solver 12 cycles after its
+close, and each later job one cycle after the previous record is taken, so
+the solves run back to back at T_SOLVE + 1 cycles each. Windows of a burst
+close 8 cycles apart. In ``top_close_burst`` and ``top_abort_burst`` the
+eighth solved record is ready 853 cycles before its release, and every record
+leaves exactly at its close plus T_FIX. The aborted records of
+``top_abort_burst`` follow the solves and leave the same way.
 
 Accuracy
 --------
@@ -424,7 +430,21 @@ the target. The check also solves a mirror-symmetric field.
 test run. ``make solver-check`` runs 20,000 (5,000 with five arrivals) and
 takes about 20 minutes on two processes, so it is outside the regular run.
 
-RESULTS_TABLE
+============================  =====  ====  ====  ==========  ===========  ======
+run                           fixes  five  seed  worst (mm)  target (mm)  failed
+============================  =====  ====  ====  ==========  ===========  ======
+``make solver-check``         20000  5000  1     3.365       3.838        2
+X
+============================  =====  ====  ====  ==========  ===========  ======
+
+The worst figures are those of passing fixes, against float64 and against the
+target. No fix in these runs carried a status bit. Both failures have
+exactly five arrivals in a field about 900 m across with 2 m of height
+spread, where the vertical dilution is several hundred. The plain iterations
+leave the fix 8 to 12 cm from the float64 solution, and the last iteration
+and its second solve bring it to 6.9 mm and 5.8 mm (6.1 mm from the target
+in both), while the float64 solve is within 0.8 mm. These two fixes are the
+known misses of the program, so ``make solver-check`` fails.
 
 Regenerating the ROM
 --------------------
