@@ -434,7 +434,7 @@ takes about 20 minutes on two processes, so it is outside the regular run.
 run                           fixes  five  seed  worst (mm)  target (mm)  failed
 ============================  =====  ====  ====  ==========  ===========  ======
 ``make solver-check``         20000  5000  1     3.365       3.838        2
-X
+``make unit-solver-program``  200    50    1     0.052       0.367        0
 ============================  =====  ====  ====  ==========  ===========  ======
 
 The worst figures are those of passing fixes, against float64 and against the
