@@ -1,3 +1,4 @@
+lv_fp32_pkg.sv
 lv_fpe_lzc.sv
 lv_fpe_fma.sv
 lv_fpe_div.sv

@@ -14,11 +14,8 @@ module lv_fpe_div (
 );
 
   import lv_pkg::*;
+  import lv_fp32_pkg::*;
 
-  localparam int unsigned BEXP_W = 8;
-  localparam int unsigned FIELD_W = 23;
-  localparam int unsigned SIG_W = FIELD_W + 1;
-  localparam int unsigned EXP_W = 11;
   localparam int unsigned LZC_W = $clog2(SIG_W + 1);
   localparam int unsigned STEP_W = $clog2(FPE_LONG_LATENCY);
 
@@ -38,13 +35,9 @@ module lv_fpe_div (
   localparam logic [STEP_W-1:0] STEP_DENORMALIZE = STEP_W'(DIGITS + 2);
   localparam logic [STEP_W-1:0] STEP_ROUND = STEP_W'(FPE_LONG_LATENCY - 1);
 
-  localparam logic [BEXP_W-1:0] EXP_ONES = '1;
-  localparam logic signed [EXP_W-1:0] EXP_BIAS = EXP_W'(127);
-  localparam logic signed [EXP_W-1:0] EXP_MAX = EXP_W'(254);
   localparam int unsigned DENORM_MAX = QUOT_W;
   localparam int unsigned DENORM_W = $clog2(DENORM_MAX + 1);
   localparam logic signed [EXP_W-1:0] DENORM_FLOOR = -EXP_W'(DENORM_MAX - 1);
-  localparam logic [30:0] INF_MAGNITUDE = 31'h7F80_0000;
 
   // Step counter
   logic [STEP_W-1:0] step;

@@ -11,14 +11,11 @@ module lv_fpe_fma (
 );
 
   import lv_pkg::*;
+  import lv_fp32_pkg::*;
 
-  localparam int unsigned BEXP_W = 8;
-  localparam int unsigned FIELD_W = 23;
-  localparam int unsigned SIG_W = FIELD_W + 1;
   localparam int unsigned HALF_W = SIG_W / 2;
   localparam int unsigned PROD_W = 2 * SIG_W;
   localparam int unsigned PART_W = 2 * HALF_W;
-  localparam int unsigned EXP_W = 11;
 
   // The sum window holds, from the top, a leading addend, a two-bit gap, the
   // product and three guard bits. An addend that falls under the window is
@@ -45,11 +42,8 @@ module lv_fpe_fma (
   localparam int unsigned STICKY_GROUP_W = 8;
   localparam int unsigned STICKY_GROUPS = (STICKY_W + STICKY_GROUP_W - 1) / STICKY_GROUP_W;
 
-  localparam logic [BEXP_W-1:0] EXP_ONES = '1;
-  localparam logic signed [EXP_W-1:0] EXP_MAX = EXP_W'(254);
   localparam logic signed [EXP_W-1:0] SUM_SPAN = EXP_W'(SUM_W);
   localparam logic signed [EXP_W-1:0] DENORM_FLOOR = -EXP_W'(DENORM_MAX);
-  localparam logic [30:0] INF_MAGNITUDE = 31'h7F80_0000;
 
   typedef struct packed {
     logic is_zero;

@@ -16,10 +16,8 @@ module lv_fpe_misc (
 );
 
   import lv_pkg::*;
+  import lv_fp32_pkg::*;
 
-  localparam int unsigned BEXP_W = 8;
-  localparam int unsigned FIELD_W = 23;
-  localparam int unsigned SIG_W = FIELD_W + 1;
   localparam int unsigned INT_W = 32;
   localparam int unsigned LZC_W = $clog2(INT_W + 1);
   localparam int unsigned LOW_W = INT_W - SIG_W - 1;

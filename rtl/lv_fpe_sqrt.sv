@@ -13,11 +13,8 @@ module lv_fpe_sqrt (
 );
 
   import lv_pkg::*;
+  import lv_fp32_pkg::*;
 
-  localparam int unsigned BEXP_W = 8;
-  localparam int unsigned FIELD_W = 23;
-  localparam int unsigned SIG_W = FIELD_W + 1;
-  localparam int unsigned EXP_W = 11;
   localparam int unsigned LZC_W = $clog2(SIG_W + 1);
   localparam int unsigned STEP_W = $clog2(FPE_LONG_LATENCY);
 
@@ -39,9 +36,6 @@ module lv_fpe_sqrt (
   localparam logic [STEP_W-1:0] STEP_LAST_DIGIT = STEP_W'(DIGITS + 1);
   localparam logic [STEP_W-1:0] STEP_ALIGN = STEP_W'(DIGITS + 2);
   localparam logic [STEP_W-1:0] STEP_ROUND = STEP_W'(FPE_LONG_LATENCY - 1);
-
-  localparam logic [BEXP_W-1:0] EXP_ONES = '1;
-  localparam logic signed [EXP_W-1:0] EXP_BIAS = EXP_W'(127);
 
   // Step counter
   logic [STEP_W-1:0] step;

@@ -19,6 +19,7 @@ rtl/lv_detect.sv
 rtl/lv_assoc_job.sv
 rtl/lv_assoc_queue.sv
 rtl/lv_assoc.sv
+rtl/lv_fp32_pkg.sv
 rtl/lv_fpe_lzc.sv
 rtl/lv_fpe_fma.sv
 rtl/lv_fpe_div.sv
