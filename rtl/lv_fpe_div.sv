@@ -25,14 +25,32 @@ module lv_fpe_div (
   localparam int unsigned DIGITS = SIG_W / DIGIT_W;
   localparam int unsigned QUOT_W = 1 + DIGIT_W * DIGITS;
   localparam int unsigned PARTIAL_W = SIG_W + DIGIT_W;
-  localparam int unsigned TRIAL_W = PARTIAL_W + 1;
+  localparam int unsigned MULTIPLES = 3;
+  localparam int unsigned PIECES = 3;
+  localparam int unsigned PIECE_W = (SIG_W + PIECES - 1) / PIECES;
+  localparam int unsigned COMPARE_W = 1 << $clog2(PARTIAL_W);
+
+  // Compare in a tree of less and equal flags, pairing neighbours at each level
+  function automatic logic less_than(input logic [PARTIAL_W-1:0] left,
+                                     input logic [PARTIAL_W-1:0] right);
+    logic [COMPARE_W-1:0] less;
+    logic [COMPARE_W-1:0] equal;
+    less  = ~COMPARE_W'(left) & COMPARE_W'(right);
+    equal = ~(COMPARE_W'(left) ^ COMPARE_W'(right));
+    for (int span = 1; span < COMPARE_W; span *= 2) begin
+      for (int i = 0; i < COMPARE_W; i += 2 * span) begin
+        less[i]  = less[i+span] || (equal[i+span] && less[i]);
+        equal[i] = equal[i+span] && equal[i];
+      end
+    end
+    return less[0];
+  endfunction
 
   // Steps after issue
   localparam logic [STEP_W-1:0] STEP_IDLE = STEP_W'(0);
   localparam logic [STEP_W-1:0] STEP_NORMALIZE = STEP_W'(1);
   localparam logic [STEP_W-1:0] STEP_FIRST_DIGIT = STEP_W'(2);
   localparam logic [STEP_W-1:0] STEP_LAST_DIGIT = STEP_W'(DIGITS + 1);
-  localparam logic [STEP_W-1:0] STEP_DENORMALIZE = STEP_W'(DIGITS + 2);
   localparam logic [STEP_W-1:0] STEP_ROUND = STEP_W'(FPE_LONG_LATENCY - 1);
 
   localparam int unsigned DENORM_MAX = QUOT_W;
@@ -148,27 +166,54 @@ module lv_fpe_div (
   logic signed [EXP_W-1:0] quot_exp;
   logic below_one;
   logic [PARTIAL_W-1:0] partial;
-  logic [TRIAL_W-1:0] trial1;
-  logic [TRIAL_W-1:0] trial2;
-  logic [TRIAL_W-1:0] trial3;
+  logic [MULTIPLES-1:0][PARTIAL_W-1:0] multiple;
+  logic [MULTIPLES-1:0] short;
+  logic [MULTIPLES-1:0][SIG_W-1:0] trial;
   logic [DIGIT_W-1:0] digit;
   logic [SIG_W-1:0] next_rem;
 
   assign partial = {remainder, {DIGIT_W{1'b0}}};
-  assign trial1  = {1'b0, partial} - {{(TRIAL_W - SIG_W) {1'b0}}, divisor};
-  assign trial2  = {1'b0, partial} - {{(TRIAL_W - SIG_W - 1) {1'b0}}, divisor, 1'b0};
-  assign trial3  = {1'b0, partial} - {1'b0, divisor3};
+  assign multiple[0] = PARTIAL_W'(divisor);
+  assign multiple[1] = PARTIAL_W'({divisor, 1'b0});
+  assign multiple[2] = divisor3;
+
+  // Compare the whole partial remainder, and subtract only its low bits, in
+  // pieces that each take both borrows. The digit select then waits on a tree
+  // of less and equal flags, and the remainder on one piece and its choices.
+  for (genvar k = 0; k < MULTIPLES; k++) begin : g_trial
+    logic [PIECES-1:0] borrow;
+
+    assign short[k]  = less_than(partial, multiple[k]);
+    assign borrow[0] = 1'b0;
+
+    for (genvar j = 0; j < PIECES; j++) begin : g_piece
+      localparam int unsigned LSB = j * PIECE_W;
+      localparam int unsigned WIDTH = (j == PIECES - 1) ? SIG_W - LSB : PIECE_W;
+      localparam int unsigned SUM_W = (j == PIECES - 1) ? WIDTH : WIDTH + 1;
+
+      logic [SUM_W-1:0] plain;
+      logic [SUM_W-1:0] borrowed;
+
+      assign plain = SUM_W'(partial[LSB+:WIDTH]) - SUM_W'(multiple[k][LSB+:WIDTH]);
+      assign borrowed = SUM_W'(partial[LSB+:WIDTH]) + ~SUM_W'(multiple[k][LSB+:WIDTH]);
+      assign trial[k][LSB+:WIDTH] = borrow[j] ? borrowed[WIDTH-1:0] : plain[WIDTH-1:0];
+
+      if (j < PIECES - 1) begin : g_borrow
+        assign borrow[j+1] = borrow[j] ? borrowed[WIDTH] : plain[WIDTH];
+      end
+    end
+  end
 
   always_comb begin
-    if (!trial3[TRIAL_W-1]) begin
+    if (!short[2]) begin
       digit = 2'd3;
-      next_rem = trial3[SIG_W-1:0];
-    end else if (!trial2[TRIAL_W-1]) begin
+      next_rem = trial[2];
+    end else if (!short[1]) begin
       digit = 2'd2;
-      next_rem = trial2[SIG_W-1:0];
-    end else if (!trial1[TRIAL_W-1]) begin
+      next_rem = trial[1];
+    end else if (!short[0]) begin
       digit = 2'd1;
-      next_rem = trial1[SIG_W-1:0];
+      next_rem = trial[0];
     end else begin
       digit = 2'd0;
       next_rem = partial[SIG_W-1:0];
@@ -229,14 +274,16 @@ module lv_fpe_div (
   logic [BEXP_W-1:0] out_exp_field;
   logic out_overflow;
 
+  // Load the rounding inputs every cycle, so that they settle in the step
+  // after the last digit. Under a step enable, synthesis shares the
+  // denormalizing shifter with the one at issue, and the register file read
+  // then runs through both.
   always_ff @(posedge clk) begin
-    if (step == STEP_DENORMALIZE) begin
-      out_fraction <= fraction;
-      out_round_bit <= round_bit;
-      out_sticky <= sticky;
-      out_exp_field <= (quot_exp > 0) ? quot_exp[BEXP_W-1:0] : '0;
-      out_overflow <= quot_exp > EXP_MAX;
-    end
+    out_fraction <= fraction;
+    out_round_bit <= round_bit;
+    out_sticky <= sticky;
+    out_exp_field <= (quot_exp > 0) ? quot_exp[BEXP_W-1:0] : '0;
+    out_overflow <= quot_exp > EXP_MAX;
   end
 
   // Round to nearest even and pack

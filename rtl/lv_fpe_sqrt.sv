@@ -27,7 +27,25 @@ module lv_fpe_sqrt (
   localparam int unsigned RAD_W = PAIR_W * DIGITS;
   localparam int unsigned REM_W = ROOT_W + 2;
   localparam int unsigned PARTIAL_W = REM_W + PAIR_W;
-  localparam int unsigned TRIAL_W = PARTIAL_W + 1;
+  localparam int unsigned PIECES = 3;
+  localparam int unsigned PIECE_W = (REM_W + PIECES - 1) / PIECES;
+  localparam int unsigned COMPARE_W = 1 << $clog2(PARTIAL_W);
+
+  // Compare in a tree of less and equal flags, pairing neighbours at each level
+  function automatic logic less_than(input logic [PARTIAL_W-1:0] left,
+                                     input logic [PARTIAL_W-1:0] right);
+    logic [COMPARE_W-1:0] less;
+    logic [COMPARE_W-1:0] equal;
+    less  = ~COMPARE_W'(left) & COMPARE_W'(right);
+    equal = ~(COMPARE_W'(left) ^ COMPARE_W'(right));
+    for (int span = 1; span < COMPARE_W; span *= 2) begin
+      for (int i = 0; i < COMPARE_W; i += 2 * span) begin
+        less[i]  = less[i+span] || (equal[i+span] && less[i]);
+        equal[i] = equal[i+span] && equal[i];
+      end
+    end
+    return less[0];
+  endfunction
 
   // Steps after issue
   localparam logic [STEP_W-1:0] STEP_IDLE = STEP_W'(0);
@@ -123,34 +141,61 @@ module lv_fpe_sqrt (
   logic [RAD_W-1:0] rest;
   logic [BEXP_W-1:0] root_exp;
   logic [PARTIAL_W-1:0] partial;
-  logic [TRIAL_W-1:0] trial1;
-  logic [TRIAL_W-1:0] trial2;
-  logic [TRIAL_W-1:0] trial3;
+  logic [OFFSETS-1:0][PARTIAL_W-1:0] offset;
+  logic [OFFSETS-1:0] short;
+  logic [OFFSETS-1:0][REM_W-1:0] trial;
   logic [DIGIT_W-1:0] digit;
   logic [REM_W-1:0] next_rem;
   logic [OFFSETS-1:0][ROOT_W+1:0] next_triple;
 
-  assign partial = {remainder, rest[RAD_W-1-:PAIR_W]};
-  assign trial1  = {1'b0, partial} - TRIAL_W'({root, 3'b001});
-  assign trial2  = {1'b0, partial} - TRIAL_W'({root, 4'b0100});
-  assign trial3  = {1'b0, partial} - TRIAL_W'({triple[1], 3'b001});
+  assign partial   = {remainder, rest[RAD_W-1-:PAIR_W]};
+  assign offset[0] = PARTIAL_W'({root, 3'b001});
+  assign offset[1] = PARTIAL_W'({root, 4'b0100});
+  assign offset[2] = PARTIAL_W'({triple[1], 3'b001});
+
+  // Compare the whole partial remainder, and subtract only its low bits, in
+  // pieces that each take both borrows. The digit select then waits on a tree
+  // of less and equal flags, and the remainder on one piece and its choices.
+  for (genvar k = 0; k < OFFSETS; k++) begin : g_trial
+    logic [PIECES-1:0] borrow;
+
+    assign short[k]  = less_than(partial, offset[k]);
+    assign borrow[0] = 1'b0;
+
+    for (genvar j = 0; j < PIECES; j++) begin : g_piece
+      localparam int unsigned LSB = j * PIECE_W;
+      localparam int unsigned WIDTH = (j == PIECES - 1) ? REM_W - LSB : PIECE_W;
+      localparam int unsigned SUM_W = (j == PIECES - 1) ? WIDTH : WIDTH + 1;
+
+      logic [SUM_W-1:0] plain;
+      logic [SUM_W-1:0] borrowed;
+
+      assign plain = SUM_W'(partial[LSB+:WIDTH]) - SUM_W'(offset[k][LSB+:WIDTH]);
+      assign borrowed = SUM_W'(partial[LSB+:WIDTH]) + ~SUM_W'(offset[k][LSB+:WIDTH]);
+      assign trial[k][LSB+:WIDTH] = borrow[j] ? borrowed[WIDTH-1:0] : plain[WIDTH-1:0];
+
+      if (j < PIECES - 1) begin : g_borrow
+        assign borrow[j+1] = borrow[j] ? borrowed[WIDTH] : plain[WIDTH];
+      end
+    end
+  end
 
   always_comb begin
-    if (!trial3[TRIAL_W-1]) begin
+    if (!short[2]) begin
       digit = 2'd3;
-      next_rem = trial3[REM_W-1:0];
+      next_rem = trial[2];
       next_triple[0] = {triple[2][ROOT_W-1:0], 2'd1};
       next_triple[1] = {triple[2][ROOT_W-1:0], 2'd2};
       next_triple[2] = {triple[2][ROOT_W-1:0], 2'd3};
-    end else if (!trial2[TRIAL_W-1]) begin
+    end else if (!short[1]) begin
       digit = 2'd2;
-      next_rem = trial2[REM_W-1:0];
+      next_rem = trial[1];
       next_triple[0] = {triple[1][ROOT_W-1:0], 2'd2};
       next_triple[1] = {triple[1][ROOT_W-1:0], 2'd3};
       next_triple[2] = {triple[2][ROOT_W-1:0], 2'd0};
-    end else if (!trial1[TRIAL_W-1]) begin
+    end else if (!short[0]) begin
       digit = 2'd1;
-      next_rem = trial1[REM_W-1:0];
+      next_rem = trial[0];
       next_triple[0] = {triple[0][ROOT_W-1:0], 2'd3};
       next_triple[1] = {triple[1][ROOT_W-1:0], 2'd0};
       next_triple[2] = {triple[1][ROOT_W-1:0], 2'd1};
