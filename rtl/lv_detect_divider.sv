@@ -15,6 +15,9 @@ module lv_detect_divider (
   `include "lv_detect_bias.svh"
 
   localparam int unsigned STEP_W = $clog2(QUOTIENT_W + 1);
+  localparam int unsigned PIECES = 4;
+  localparam int unsigned PIECE_W = (DIV_W - 1 + PIECES - 1) / PIECES;
+  localparam int unsigned COMPARE_W = 1 << $clog2(DIV_W);
 
   logic [STEP_W-1:0] steps_left;
   logic [DIV_W-2:0] remainder;
@@ -25,17 +28,55 @@ module lv_detect_divider (
   logic busy;
 
   logic [DIV_W-1:0] shifted;
-  logic [DIV_W:0] trial;
+  logic [DIV_W-2:0] trial;
   logic fits;
   delta_t bias;
   delta_t corrected;
 
   assign busy = steps_left != '0;
 
+  // Compare in a tree of less and equal flags, pairing neighbours at each level
+  function automatic logic less_than(input logic [DIV_W-1:0] left, input logic [DIV_W-1:0] right);
+    logic [COMPARE_W-1:0] less;
+    logic [COMPARE_W-1:0] equal;
+    less  = ~COMPARE_W'(left) & COMPARE_W'(right);
+    equal = ~(COMPARE_W'(left) ^ COMPARE_W'(right));
+    for (int span = 1; span < COMPARE_W; span *= 2) begin
+      for (int i = 0; i < COMPARE_W; i += 2 * span) begin
+        less[i]  = less[i+span] || (equal[i+span] && less[i]);
+        equal[i] = equal[i+span] && equal[i];
+      end
+    end
+    return less[0];
+  endfunction
+
   // Bring down one numerator bit and try the divisor
   assign shifted = {remainder, low_bits[QUOTIENT_W-1]};
-  assign trial = {1'b0, shifted} - {1'b0, divisor};
-  assign fits = !trial[DIV_W];
+
+  // Compare the whole value, and subtract only the remainder bits, in pieces
+  // that each take both borrows. The remainder select then waits on a tree of
+  // less and equal flags, and the difference on one piece and its choices.
+  logic [PIECES-1:0] borrow;
+
+  assign fits = !less_than(shifted, divisor);
+  assign borrow[0] = 1'b0;
+
+  for (genvar j = 0; j < PIECES; j++) begin : g_piece
+    localparam int unsigned LSB = j * PIECE_W;
+    localparam int unsigned WIDTH = (j == PIECES - 1) ? DIV_W - 1 - LSB : PIECE_W;
+    localparam int unsigned SUM_W = (j == PIECES - 1) ? WIDTH : WIDTH + 1;
+
+    logic [SUM_W-1:0] plain;
+    logic [SUM_W-1:0] borrowed;
+
+    assign plain = SUM_W'(shifted[LSB+:WIDTH]) - SUM_W'(divisor[LSB+:WIDTH]);
+    assign borrowed = SUM_W'(shifted[LSB+:WIDTH]) + ~SUM_W'(divisor[LSB+:WIDTH]);
+    assign trial[LSB+:WIDTH] = borrow[j] ? borrowed[WIDTH-1:0] : plain[WIDTH-1:0];
+
+    if (j < PIECES - 1) begin : g_borrow
+      assign borrow[j+1] = borrow[j] ? borrowed[WIDTH] : plain[WIDTH];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -55,7 +96,7 @@ module lv_detect_divider (
       negative  <= operands.negative;
       quotient  <= '0;
     end else if (busy) begin
-      remainder <= fits ? trial[DIV_W-2:0] : shifted[DIV_W-2:0];
+      remainder <= fits ? trial : shifted[DIV_W-2:0];
       low_bits  <= low_bits << 1;
       quotient  <= {quotient[QUOTIENT_W-2:0], fits};
     end

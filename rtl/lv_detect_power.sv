@@ -14,8 +14,9 @@ module lv_detect_power (
 
   localparam int unsigned LIMB_W = 12;
   localparam int unsigned LIMBS = 3;
-  localparam int unsigned HALF_W = LIMB_W / 2;
-  localparam int unsigned HALF_PROD_W = LIMB_W + HALF_W;
+  localparam int unsigned PIECE_W = 4;
+  localparam int unsigned PIECES = LIMB_W / PIECE_W;
+  localparam int unsigned PIECE_PROD_W = LIMB_W + PIECE_W;
   localparam int unsigned PROD_W = 2 * LIMB_W;
   localparam int unsigned PARTS = 2;
   localparam int unsigned PRODUCTS = 6;
@@ -38,13 +39,12 @@ module lv_detect_power (
   localparam int unsigned CROSS_12 = 5;
 
   typedef logic [LIMB_W-1:0] limb_t;
-  typedef logic [HALF_PROD_W-1:0] half_prod_t;
+  typedef logic [PIECE_PROD_W-1:0] piece_prod_t;
   typedef logic [PROD_W-1:0] prod_t;
 
   logic [PARTS-1:0][ACC_W-1:0] magnitude;
   limb_t [PARTS-1:0][LIMBS-1:0] limbs;
-  half_prod_t [PARTS-1:0][PRODUCTS-1:0] low_halves;
-  half_prod_t [PARTS-1:0][PRODUCTS-1:0] high_halves;
+  piece_prod_t [PARTS-1:0][PRODUCTS-1:0][PIECES-1:0] pieces;
   prod_t [PARTS-1:0][PRODUCTS-1:0] products;
   power_t [TERMS-1:0] terms;
   logic [CHUNKS*CHUNK_W-1:0] padded_terms[TERMS];
@@ -61,8 +61,9 @@ module lv_detect_power (
     magnitude[1] <= cq[ACC_W-1] ? ACC_W'(-cq) : ACC_W'(cq);
   end
 
-  // Multiply 12-bit limbs by halves of the right limb. Each magnitude bit
-  // drives many products, so the products themselves are kept short.
+  // Multiply 12-bit limbs by 4-bit pieces of the right limb, and add the
+  // pieces a cycle later. Each magnitude bit drives many products, so the
+  // products themselves are kept short.
   for (genvar p = 0; p < PARTS; p++) begin : g_part
     for (genvar l = 0; l < LIMBS; l++) begin : g_limb
       assign limbs[p][l] = LIMB_W'(magnitude[p] >> (l * LIMB_W));
@@ -71,14 +72,26 @@ module lv_detect_power (
     for (genvar m = 0; m < PRODUCTS; m++) begin : g_product
       limb_t left;
       limb_t right;
+      prod_t sum;
 
       assign left  = limbs[p][LEFT_LIMB[m]];
       assign right = limbs[p][RIGHT_LIMB[m]];
 
       always_ff @(posedge clk) begin
-        low_halves[p][m] <= HALF_PROD_W'(left) * HALF_PROD_W'(right[HALF_W-1:0]);
-        high_halves[p][m] <= HALF_PROD_W'(left) * HALF_PROD_W'(right[LIMB_W-1:HALF_W]);
-        products[p][m] <= PROD_W'(low_halves[p][m]) + (PROD_W'(high_halves[p][m]) << HALF_W);
+        for (int q = 0; q < PIECES; q++) begin
+          pieces[p][m][q] <= PIECE_PROD_W'(left) * PIECE_PROD_W'(right[q*PIECE_W+:PIECE_W]);
+        end
+      end
+
+      always_comb begin
+        sum = '0;
+        for (int q = 0; q < PIECES; q++) begin
+          sum = sum + (PROD_W'(pieces[p][m][q]) << (q * PIECE_W));
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        products[p][m] <= sum;
       end
     end
 
