@@ -73,7 +73,14 @@ set_design_rules -same_polarity
 set_reset_inputs rst_n
 set_thread_count $threads
 
-say "synthesizing at $effort effort"
+# Aim at nine tenths of the period. Synthesis spends the slack of its layout
+# estimate on area. The netlist timing has no repair buffers and counts wires
+# by fan-out alone, and single paths came out over 250 ps later there than in
+# the estimate. The margin keeps both measures positive.
+set aim 0.9
+set_layout_estimate -figures [list aim $aim]
+
+say "synthesizing at $effort effort, aiming at [expr {round($aim * 100)}]% of the period"
 read_sdc $sdc_file
 synthesize -effort $effort
 
@@ -90,15 +97,23 @@ report_check_types > $out_dir/design_rules.txt
 report_checks -path_count 10 > $out_dir/paths.txt
 report_checks -path_count 1000 -format end > $out_dir/endpoints.txt
 
-# Find the worst slack of the layout estimate
+# Find the worst slack of the layout estimate, and add back what the aim
+# leaves unused, so that it counts against the clock
 set estimate_worst 1e30
+set aim_unused ""
 set estimate_handle [open $out_dir/estimate.txt r]
 foreach line [split [read $estimate_handle] "\n"] {
+  regexp {of which the aim leaves ([0-9.]+) unused} $line -> aim_unused
   if {[regexp {^Path from .* slack (-?[0-9.]+)$} $line -> slack] && $slack < $estimate_worst} {
     set estimate_worst $slack
   }
 }
 close $estimate_handle
+if {$aim_unused eq "" || $estimate_worst == 1e30} {
+  error "no aim or no paths in $out_dir/estimate.txt"
+}
+set estimate_aimed $estimate_worst
+set estimate_worst [expr {$estimate_worst + $aim_unused}]
 
 # Read the totals
 set results_handle [open $out_dir/results.txt r]
@@ -131,7 +146,7 @@ proc worst_endpoint {ends} {
 set summary [open $out_dir/summary.txt w]
 puts $summary "cells $cell_count, of them registers $register_count"
 puts $summary "area $area um2"
-puts $summary "worst slack by the layout estimate [format %.1f $estimate_worst] ps"
+puts $summary "worst slack by the layout estimate [format %.1f $estimate_worst] ps, [format %.1f $estimate_aimed] ps at the aimed period"
 puts $summary "worst slack of the netlist [format %.1f $netlist_worst] ps"
 puts $summary "total negative slack of the netlist [format %.1f [total_negative_slack]] ps"
 puts $summary ""
