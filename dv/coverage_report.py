@@ -1,13 +1,17 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL from the simulators' coverage files."""
+"""Line and branch coverage of the RTL and the cover points of the checkers."""
 
 import argparse
 import collections
 import pathlib
+import re
 import subprocess
 import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+import run_tests  # noqa: E402  pylint: disable=wrong-import-position
 TARGET_PERCENT = 90.0
 
 # Files left out of the figures, with the reason
@@ -17,6 +21,74 @@ EXCLUDED = {
     "rtl/lv_detect_bias.svh": "generated constant table; each entry is a case item reached only by "
                               "its own index, and the detector unit test reads it back",
 }
+
+
+COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*(cover\s+property\b.*)?$")
+MODULE = re.compile(r"^\s*module\s+(\w+)")
+
+
+def declared_covers():
+    # List every labelled cover property in the checkers, as module and label
+    covers = []
+    for path in sorted((ROOT / "dv" / "checkers").glob("*.sv")):
+        lines = path.read_text().splitlines()
+        module = None
+        for number, text in enumerate(lines):
+            found = MODULE.match(text)
+            if found:
+                module = found.group(1)
+            label = COVER_LABEL.match(text)
+            if not label:
+                continue
+            following = label.group(2) or (lines[number + 1] if number + 1 < len(lines) else "")
+            if "cover property" in following:
+                covers.append((module, label.group(1), path.name))
+    return covers
+
+
+def read_cover_counts(files):
+    # Sum the user cover points of every file and instance, by checker file and label, because a
+    # parameterized checker's page carries a suffix that changes with its parameters
+    counts = collections.Counter()
+    for path in files:
+        for text in path.read_text(errors="replace").splitlines():
+            if not text.startswith("C '"):
+                continue
+            key, _, count = text[3:].rpartition("' ")
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+            if fields.get("t") != "user" or not fields.get("page", "").startswith("v_user/"):
+                continue
+            counts[(pathlib.Path(fields.get("f", "")).name, fields.get("o", ""))] += int(count)
+    return counts
+
+
+def report_covers(files, by_test=False):
+    covers = declared_covers()
+    counts = read_cover_counts(files)
+    hits = {}
+    if by_test:
+        for path in files:
+            for key, count in read_cover_counts([path]).items():
+                if count:
+                    hits.setdefault(key, []).append(path.stem)
+    print(f"{'checker':24s} {'cover point':32s} {'count':>10s}")
+    missing = []
+    for module, label, file_name in covers:
+        if (file_name, label) not in counts:
+            print(f"{module:24s} {label:32s} {'not found':>10s}")
+            missing.append(f"{module}.{label}")
+            continue
+        count = counts[(file_name, label)]
+        print(f"{module:24s} {label:32s} {count:10d}")
+        if by_test:
+            print(f"    hit by {' '.join(sorted(hits.get((file_name, label), []))) or 'no test'}")
+        if count == 0:
+            missing.append(f"{module}.{label}")
+    hit = len(covers) - len(missing)
+    print(f"measured {hit} of {len(covers)} cover points hit")
+    for name in missing:
+        print(f"coverage: cover point {name} never hit")
+    return not missing and bool(covers)
 
 
 def read_info(path):
@@ -40,6 +112,7 @@ def read_info(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("build", type=pathlib.Path, help="coverage build folder")
+    parser.add_argument("--by-test", action="store_true", help="name the tests that hit each cover point")
     args = parser.parse_args()
 
     data = sorted((args.build / "data").glob("*.dat"))
@@ -81,14 +154,20 @@ def main():
               f"{percent(branch_hit, branch_all):6.1f}% {branch_all:6d}")
     for name, reason in EXCLUDED.items():
         print(f"excluded {name}: {reason}")
+    for name, reason in run_tests.COVERAGE_LEFT_OUT.items():
+        print(f"test left out of the coverage run: {name}, because {reason}")
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
     print(f"measured line coverage {line_percent:.1f}% of {total[1]} lines, "
           f"branch coverage {branch_percent:.1f}% of {total[3]} branches "
           f"(target {TARGET_PERCENT:.0f}%)")
     met = line_percent >= TARGET_PERCENT and branch_percent >= TARGET_PERCENT
-    print("coverage: target met" if met else "coverage: target not met")
-    return 0 if met else 1
+    print("coverage: line and branch target met" if met else "coverage: line and branch target not met")
+
+    print("cover points of the checkers", flush=True)
+    covered = report_covers(data, args.by_test)
+    print("coverage: every cover point hit" if covered else "coverage: cover points missed")
+    return 0 if met and covered else 1
 
 
 if __name__ == "__main__":
