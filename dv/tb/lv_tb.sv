@@ -240,6 +240,7 @@ module lv_tb;
     u_apb.load({case_dir, "/apb.txt"});
     u_sink.load({case_dir, "/expected.hex"}, {case_dir, "/records.hex"}, ready_percent, seed);
     u_monitor.open_log({case_dir, "/events.txt"});
+    u_monitor.open_timing({case_dir, "/timing.txt"});
     // Stalls, idle waits and resets that the case asks for add their own length to the watchdog
     cycle_limit = longint'(frame_count) * (real_pacing ? 2400 : 800) + longint'(drain_cycles) + 200000
         + stall_cycles + u_apb.waiting_cycles;
