@@ -7,7 +7,7 @@ import sys
 
 import numpy as np
 
-from . import assoc, frontend, record, signal, solver
+from . import assoc, frontend, record, signal, solver, trace
 
 REPO = pathlib.Path(__file__).resolve().parents[3]
 CASES = REPO / "dv" / "tests" / "cases"
@@ -322,7 +322,9 @@ def build(name, out_dir):
     # The register map case sends quiet frames and checks registers only
     if definition.get("kind") == "register_map":
         from . import regmap
-        return regmap.build(name, definition, out_dir)
+        status = regmap.build(name, definition, out_dir)
+        trace.write_jobs(pathlib.Path(out_dir) / "jobs.json", [])
+        return status
 
     # Cases with mode changes, resets or output stalls take the timeline model
     from . import timeline
@@ -367,6 +369,7 @@ def build(name, out_dir):
     write_frames(out / "frames.hex", result["indices"], result["samples"])
     (out / "apb.txt").write_text("\n".join(lines) + "\n")
     record.write_beats(out / "expected.hex", beats)
+    trace.write_jobs(out / "jobs.json", [(job, bank) for job in jobs])
     settings = {
         "frames": frames,
         "records": len(records),
@@ -389,7 +392,7 @@ def build(name, out_dir):
         "expect": {
             "status": expect.get("status", ["VALID"]),
             "mask": expect.get("mask", (1 << CHANNELS) - 1),
-            "arrival_us": float(expect.get("arrival_us", 2.0)),
+            "arrival_us": None if expect.get("arrival_us", 2.0) is None else float(expect.get("arrival_us", 2.0)),
             "fix_mm": expect.get("fix_mm"),
             "records": expect.get("records", []),
         },

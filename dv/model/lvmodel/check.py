@@ -7,7 +7,7 @@ import sys
 
 import numpy as np
 
-from . import float_frontend, record, signal, solver
+from . import float_frontend, latency, record, signal, solver, trace
 
 RATE = 192000.0
 FRAC = 4096.0
@@ -108,44 +108,6 @@ def check_records_extra(tally, model, entries):
         if not entry["status"] & 1:
             nan = [key for key in ("x", "y", "z", "range") if entry[key] != record.QNAN]
             tally.check(not nan, f"record {number} without VALID holds the quiet NaN in its position fields")
-
-
-def check_latency(tally, model, sim, count):
-    # Every record is first offered T_FIX cycles after its close, unless the sink still holds an earlier one
-    closes = sim.get("close_cycle", [])
-    offers = sim.get("first_offer_cycle", [])
-    last_beats = sim.get("last_beat_cycle", [])
-    jobs = sim.get("job_cycle", [])
-    if not model["expect"].get("latency", True) or count == 0:
-        return
-    print("latency from close to first beat", flush=True)
-    t_fix = int(model.get("t_fix", 20000))
-    tally.check(len(closes) == count and len(offers) >= count and len(jobs) == count,
-                f"{len(closes)} jobs seen at the solver, {len(offers)} records offered, {count} records taken")
-    firsts = set(segment_starts(model, count))
-    exact = []
-    waited = []
-    for number in range(min(len(closes), len(offers), count)):
-        latency = offers[number] - closes[number]
-        blocked = (number not in firsts and number - 1 < len(last_beats)
-                   and last_beats[number - 1] >= closes[number] + t_fix)
-        if blocked:
-            waited.append(latency)
-            tally.check(latency > t_fix, f"record {number} offered {latency} cycles after its close, "
-                        "once the sink took the one before")
-        else:
-            exact.append(latency)
-            tally.check(latency == t_fix, f"record {number} offered {latency} cycles after its close")
-        tally.check(jobs[number] >= closes[number],
-                    f"record {number} job reached the solver {jobs[number] - closes[number]} cycles after its close")
-    if exact:
-        print(f"measured close to first beat {min(exact)} to {max(exact)} cycles over {len(exact)} records")
-    if waited:
-        print(f"measured close to first beat behind a stalled sink {min(waited)} to {max(waited)} cycles "
-              f"over {len(waited)} records")
-    if jobs and closes:
-        spans = [job - close for job, close in zip(jobs, closes)]
-        print(f"measured close to solver start {min(spans)} to {max(spans)} cycles")
 
 
 def check_resets(tally, model, sim):
@@ -327,7 +289,8 @@ def main(argv=None):
         tally.check(matched == 1, f"ping {ping['ping']} code {ping['code']} reported by {matched} records")
 
     check_records_extra(tally, model, entries)
-    check_latency(tally, model, sim, len(entries))
+    latency.check(tally, folder, model, sim)
+    trace.check(tally, folder, model)
     check_resets(tally, model, sim)
     check_commits(tally, model, sim, folder)
 

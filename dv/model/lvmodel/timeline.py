@@ -6,7 +6,7 @@ import pathlib
 
 import numpy as np
 
-from . import assoc, cases, frontend, record, regmap, signal, solver
+from . import assoc, cases, frontend, record, regmap, signal, solver, trace
 
 T_FIX = 20000
 FIX_DEPTH = 16
@@ -553,6 +553,8 @@ def build(name, definition, out):
     (out / "apb.txt").write_text("\n".join(lines) + "\n")
     beats = [entry for group in all_records for entry in group]
     record.write_beats(out / "expected.hex", beats)
+    trace.write_jobs(out / "jobs.json", [(job, job["geometry"]) for segment in timeline.segments
+                                         for job in segment.jobs])
     settings = [
         ("frames", frames),
         ("records", len(beats)),
