@@ -274,10 +274,30 @@ record is not solved.
 Latency
 -------
 
-A window closes at a cycle fixed by the close rule of the datapath
-specification. The first beat of its record is offered on ``m_axis`` exactly
-T_FIX = 20,000 cycles later, whatever the record's status, provided the sink
-has taken every earlier record by then. When the fix queue is full at the
-moment a record is finished, the record waits, the stall moves back to
-``s_axis_tready`` and the record is marked LATE. No record is lost or
-duplicated under any backpressure.
+Every record is offered a fixed time after the event at the ports that
+closed its window. The event is one of these:
+
+===================  ==========================================================================
+window closed by     event
+===================  ==========================================================================
+the close rule       the ``s_axis`` handshake of the frame whose progress marker passes the close bound
+RUN falling          the access phase of the CTRL write that clears RUN
+a code disabled      the access phase of the CODE_EN write that clears the code's enable
+===================  ==========================================================================
+
+The close bound and the progress marker of a frame are defined in the
+association section of the datapath specification. Each close takes a slot,
+which is the cycle of its event or the cycle 8 cycles after the slot of the
+close before it, whichever is later. Windows closed by one event take their
+slots in code order. The first beat of the record is offered on ``m_axis``
+exactly T_FIX = 20,000 cycles after its slot. This holds for every status,
+every input backpressure and every occupancy of the internal queues, provided
+the sink has taken every earlier record by then. A record held up by the sink
+in this way is offered in the cycle after the sink takes the last beat of the
+record before it.
+
+When the fix queue is full at the moment a record is finished, the record
+waits, the stall moves back to ``s_axis_tready`` and the record is marked
+LATE. That record, and the records that follow it while the block catches up,
+can leave later than T_FIX after their slots, never earlier, and in order. No
+record is lost or duplicated under any backpressure.
