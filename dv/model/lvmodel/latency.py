@@ -91,9 +91,6 @@ def events(timing, jobs):
 
 def check(tally, folder, model, sim):
     """Checks that each record is offered a fixed time after the port event that closed its window."""
-    if not model["expect"].get("latency", True):
-        print("latency from the ports not checked: the case turns it off", flush=True)
-        return
     print("latency from the closing frame or write to the first beat", flush=True)
     paths = [folder / "timing.txt", folder / "jobs.json"]
     if not tally.check(all(path.exists() for path in paths), "timing.txt and jobs.json are present",

@@ -198,9 +198,6 @@ def check(tally, folder, model):
     """Compares every engine operation of every solved job with the model, one by one."""
     jobs_path = folder / "jobs.json"
     trace_path = folder / "trace.txt"
-    if not model["expect"].get("trace", True):
-        print("engine trace not checked: the case turns it off", flush=True)
-        return
     print("engine operations against the model", flush=True)
     if not tally.check(jobs_path.exists() and trace_path.exists(), "jobs.json and trace.txt are present",
                        kind="trace"):
