@@ -113,11 +113,22 @@ def check(tally, folder, model, sim):
         elif number < len(offers):
             rows.append((number, event, offers[number] - event["slot"]))
 
-    # Take the constant from records whose predecessor left well before them
+    # Mark the records that may come late, behind a LATE record that is still being caught up
+    entries = read_records(folder / "records.hex")
+    catching_up = False
+    held = {}
+    for number, event, span in rows:
+        if event["first_in_segment"]:
+            catching_up = False
+        late = number < len(entries) and entries[number]["status"] >> LATE_BIT & 1
+        catching_up = late or (catching_up and offers[number] > event["slot"] + T_FIX)
+        held[number] = catching_up
+
+    # Measure the time from the close slot where neither the sink nor the queue held the record
     free = {"frame": [], "write": []}
     for number, event, span in rows:
         previous = last_beats[number - 1] if 0 < number <= len(last_beats) else None
-        if previous is None or offers[number] > previous + 1 or event["first_in_segment"]:
+        if not held[number] and (previous is None or offers[number] > previous + 1 or event["first_in_segment"]):
             free[event["kind"]].append(span)
     for kind, values in free.items():
         if values:
@@ -127,16 +138,10 @@ def check(tally, folder, model, sim):
                         f"after it ({min(values)} to {max(values)} cycles)", kind="latency")
 
     # Every record leaves on time, just after the sink takes the one before, or later behind a LATE record
-    entries = read_records(folder / "records.hex")
-    catching_up = False
     for number, event, span in rows:
         due = event["slot"] + T_FIX
-        if event["first_in_segment"]:
-            catching_up = False
         previous = last_beats[number - 1] if 0 < number <= len(last_beats) and not event["first_in_segment"] else None
-        late = number < len(entries) and entries[number]["status"] >> LATE_BIT & 1
-        catching_up = late or (catching_up and offers[number] > due)
-        if catching_up:
+        if held[number]:
             earliest = max(due, previous + 1) if previous is not None else due
             tally.check(offers[number] >= earliest, f"record {number} offered {offers[number] - due} cycles after its "
                         "time, behind a LATE record", kind="latency")
