@@ -52,10 +52,12 @@ TOP_CASES = [
     "full_scale",
     "regs_map",
     "irq_queue",
+    "diverged",
+    "queue_full",
 ]
 
 # Cases that run for tens of minutes, outside the regular run (make test-long)
-LONG_CASES = ["ping_511", "realrate_8x511", "commit_1km"]
+LONG_CASES = ["ping_511", "realrate_8x511", "commit_1km", "latency_real"]
 
 TIMEOUT_SECONDS = 3000
 
