@@ -15,6 +15,9 @@ MAIN_FIELDS = ("neg_a", "neg_c", "dst", "src_a", "src_b", "src_c", "cmp", "stick
 LONG_FIELDS = ("dst", "src_a", "src_b")
 REGISTER_FIELDS = ("src_a", "src_b", "src_c")
 REGISTER_VALUES = ("a", "b", "c")
+CHAN_VALUES = ("chan0", "chan1", "chan2")
+REF_VALUES = ("ref_x", "ref_y", "ref_z")
+DIVERGED_BIT = 4
 
 
 def job_entry(job, bank):
@@ -25,11 +28,6 @@ def job_entry(job, bank):
 
 def write_jobs(path, pairs):
     path.write_text(json.dumps([job_entry(job, bank) for job, bank in pairs]))
-
-
-CHAN_VALUES = ("chan0", "chan1", "chan2")
-REF_VALUES = ("ref_x", "ref_y", "ref_z")
-DIVERGED_BIT = 4
 
 
 def named_results(trace):
