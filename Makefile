@@ -18,7 +18,7 @@ VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(COVER
 
 CHECKERS := $(wildcard dv/checkers/*.sv)
 TB_FILES := dv/tb/lv_tb_digitizer.sv dv/tb/lv_tb_apb.sv dv/tb/lv_tb_sink.sv dv/tb/lv_tb_monitor.sv \
-	dv/tb/lv_tb_trace.sv dv/tb/lv_tb.sv
+	dv/tb/lv_tb_trace.sv dv/tb/lv_tb_queue.sv dv/tb/lv_tb.sv
 
 include tools/tools.mk
 

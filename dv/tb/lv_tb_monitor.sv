@@ -37,6 +37,10 @@ module lv_tb_monitor (
     if (fd_timing != 0) $fdisplay(fd_timing, "reset %0d", tb_cycle);
   endtask
 
+  task automatic note_push(input int unsigned code, input logic aborted);
+    if (tb_rst_n && rst_n && fd_timing != 0) $fdisplay(fd_timing, "push %0d %0d %0d", cycle, code, aborted);
+  endtask
+
   // Write the close and solver-accept cycle of every job
   task automatic finish(input int fd_sim);
     foreach (close_cycle[index]) $fdisplay(fd_sim, "close_cycle %0d", close_cycle[index]);
