@@ -395,6 +395,7 @@ def build(name, out_dir):
             "arrival_us": None if expect.get("arrival_us", 2.0) is None else float(expect.get("arrival_us", 2.0)),
             "fix_mm": expect.get("fix_mm"),
             "records": expect.get("records", []),
+            "frame_latency_cycles": expect.get("frame_latency_cycles"),
         },
         "records": [record.unpack(entry) for entry in beats],
         "float64": [entry.get("float64") for entry in records],
