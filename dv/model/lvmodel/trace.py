@@ -47,12 +47,13 @@ def named_results(trace):
 
 
 def chan_fix(trace):
-    # The Chan fix plus the reference coordinates, added as the engine adds them
+    # The Chan fix plus the reference coordinates, added as the engine adds them, and any names not found
     values = named_results(trace)
-    if not all(name in values for name in CHAN_VALUES + REF_VALUES):
-        return None
+    missing = [name for name in CHAN_VALUES + REF_VALUES if name not in values]
+    if missing:
+        return None, missing
     return [solver.from_f32(sf.f32_add(solver.to_f32(values[chan]), solver.to_f32(values[ref])))
-            for chan, ref in zip(CHAN_VALUES, REF_VALUES)]
+            for chan, ref in zip(CHAN_VALUES, REF_VALUES)], []
 
 
 def expected_trace(entry):
@@ -223,9 +224,15 @@ def check(tally, folder, model):
         tally.check(problem is None, problem or f"job {number} code {entry['code']}: {len(want)} engine "
                     "operations equal to the model", kind="trace")
         if number < len(received) and received[number]["status"] >> DIVERGED_BIT & 1:
-            fix = chan_fix(want)
+            fix, missing = chan_fix(want)
             seen_fix = [received[number][key] for key in ("x", "y", "z")]
-            tally.check(fix is not None and fix == seen_fix, f"record {number} with DIVERGED reports the Chan fix "
-                        f"{'unknown' if fix is None else ' '.join(f'{v:08x}' for v in fix)}, seen "
-                        f"{' '.join(f'{v:08x}' for v in seen_fix)}", kind="diverged_chan")
+            if missing:
+                # Fail rather than skip, because the Chan fix cannot be found without these names
+                tally.check(False, f"record {number} with DIVERGED: the solver operation list names no "
+                            f"{', '.join(missing)}, so the Chan fix cannot be taken from the model's trace",
+                            kind="diverged_chan")
+                continue
+            tally.check(fix == seen_fix, f"record {number} with DIVERGED reports the Chan fix "
+                        f"{' '.join(f'{v:08x}' for v in fix)}, seen {' '.join(f'{v:08x}' for v in seen_fix)}",
+                        kind="diverged_chan")
     print(f"measured {operations} engine operations compared with the model")
