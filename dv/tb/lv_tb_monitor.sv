@@ -38,7 +38,9 @@ module lv_tb_monitor (
   endtask
 
   task automatic note_push(input int unsigned code, input logic aborted);
-    if (tb_rst_n && rst_n && fd_timing != 0) $fdisplay(fd_timing, "push %0d %0d %0d", cycle, code, aborted);
+    if (tb_rst_n && rst_n && fd_timing != 0) begin
+      $fdisplay(fd_timing, "push %0d %0d %0d", cycle, code, aborted);
+    end
   endtask
 
   // Write the close and solver-accept cycle of every job
