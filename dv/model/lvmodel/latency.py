@@ -81,7 +81,9 @@ def port_event(timing, job):
 
 
 def span_text(values):
-    return f"{min(values)} to {max(values)} cycles over {len(values)} records" if values else "no records"
+    if not values:
+        return "no records"
+    return f"{min(values)} to {max(values)} cycles over {len(values)} record{'s' if len(values) > 1 else ''}"
 
 
 class Latency:
