@@ -274,8 +274,22 @@ record is not solved.
 Latency
 -------
 
-Every record is offered a fixed time after the event at the ports that
-closed its window. The event is one of these:
+A window closes in the cycle in which association queues its job, under the
+close rule given in the Association section of the datapath specification.
+The first beat of the record is offered on ``m_axis`` exactly T_FIX = 20,000
+cycles after the close. This holds for every status, ABORTED included, every
+input backpressure and every occupancy of the internal queues, provided the
+sink has taken every earlier record by then. A record held up by the sink in
+this way is offered in the cycle after the sink takes the last beat of the
+record before it.
+
+When the fix queue is full at the moment a record is finished, the record
+waits, the stall moves back to ``s_axis_tready`` and the record is marked
+LATE. That record, and the records that follow it while the block catches up,
+can leave later than T_FIX after their closes, never earlier, and in order. No
+record is lost or duplicated under any backpressure.
+
+Seen from the ports, a close is made due by one of these events:
 
 ===================  ==========================================================================
 window closed by     event
@@ -285,19 +299,17 @@ RUN falling          the access phase of the CTRL write that clears RUN
 a code disabled      the access phase of the CODE_EN write that clears the code's enable
 ===================  ==========================================================================
 
-The close bound and the progress marker of a frame are defined in the
-association section of the datapath specification. Each close takes a slot,
-which is the cycle of its event or the cycle 8 cycles after the slot of the
-close before it, whichever is later. Windows closed by one event take their
-slots in code order. The first beat of the record is offered on ``m_axis``
-exactly T_FIX = 20,000 cycles after its slot. This holds for every status,
-every input backpressure and every occupancy of the internal queues, provided
-the sink has taken every earlier record by then. A record held up by the sink
-in this way is offered in the cycle after the sink takes the last beat of the
-record before it.
-
-When the fix queue is full at the moment a record is finished, the record
-waits, the stall moves back to ``s_axis_tready`` and the record is marked
-LATE. That record, and the records that follow it while the block catches up,
-can leave later than T_FIX after their slots, never earlier, and in order. No
-record is lost or duplicated under any backpressure.
+Measured from this event, the delay to the first beat is T_FIX plus the front
+end's delay from the event to the close. That delay is constant only when the
+input is never held off. At the digitizers' rate, the record is offered
+20,556 cycles after its closing frame (``top_latency_real``, ``make
+test-long``). With input backpressure, the regular cases of ``make test``
+give 22,241 to 22,310 cycles from the closing frame (every top-level case
+with a record closed by a frame, from ``top_stale_wrap`` to
+``top_close_burst``) and 20,017 to 20,073 cycles from the CTRL or CODE_EN
+write (``top_code_disable``, ``top_run_toggle``, ``top_abort_burst``). The
+upper ends include the spacing of at least 8 cycles between closes that fall
+due together. The figures leave out records that the sink or a LATE record
+held up. While the sink stalls and the job queue is full, a close waits for
+room, so its delay from the closing frame has no bound (up to 1,142,251
+cycles in ``top_backpressure_stall``).
