@@ -47,7 +47,7 @@ class Timing:
 
 
 def abort_write(timing, job, after_frames):
-    # The first write after the change's frame count that stops RUN or clears the job's code
+    # Find the first write after the job's frame count that stops RUN or clears its code
     run = None
     enables = None
     current = 0
@@ -68,7 +68,7 @@ def abort_write(timing, job, after_frames):
 
 
 def port_event(timing, job):
-    # The frame handshake or register write that made the close due, or None
+    # Find the frame handshake or register write that made the close due
     if job["aborted"]:
         found = abort_write(timing, job, job["position"])
         if found is None:
@@ -117,7 +117,7 @@ class Latency:
         return self.pushes[number]["cycle"] + T_FIX
 
     def free(self, number):
-        # Neither a LATE record nor the sink held this record back
+        # Tell whether neither a LATE record nor the sink held this record back
         previous = self.previous[number]
         return not self.held[number] and (previous is None or previous < self.due(number))
 
@@ -177,7 +177,7 @@ def check(tally, folder, model, sim):
         return
     check_queue(tally, state)
 
-    # Every record leaves on time, just after the sink takes the one before, or later behind a LATE record
+    # Check each record leaves on time, after the sink takes the one before, or later behind a LATE record
     spans = []
     for number in range(state.count):
         due = state.due(number)
@@ -217,7 +217,7 @@ def check_frame(tally, model, state):
     if left_out:
         print(f"  {left_out} records held by the sink or behind a LATE record are left out", flush=True)
 
-    # Only a case without input backpressure gives a fixed figure
+    # Check the fixed figure, which only a case without input backpressure gives
     limit = model.get("expect", {}).get("frame_latency_cycles")
     if limit is None:
         return
