@@ -15,7 +15,7 @@ MAIN_FIELDS = ("neg_a", "neg_c", "dst", "src_a", "src_b", "src_c", "cmp", "stick
 LONG_FIELDS = ("dst", "src_a", "src_b")
 REGISTER_FIELDS = ("src_a", "src_b", "src_c")
 REGISTER_VALUES = ("a", "b", "c")
-CHAN_VALUES = ("chan0", "chan1", "chan2")
+CHAN_VALUES = ("start0", "start1", "start2")
 REF_VALUES = ("ref_x", "ref_y", "ref_z")
 DIVERGED_BIT = 4
 
