@@ -69,10 +69,12 @@ TOP_CASES = [
     "multipath_255",
     "duplicate",
     "cand_overflow",
+    "diverged",
+    "queue_full",
 ]
 
 # Cases that run for tens of minutes, outside the regular run (make test-long)
-LONG_CASES = ["realrate_8x511", "commit_1km", "sweep_255", "ping_511_18k", "multipath_511"]
+LONG_CASES = ["realrate_8x511", "commit_1km", "sweep_255", "ping_511_18k", "multipath_511", "latency_real"]
 
 # Tests started ahead of the rest because they take the longest
 FIRST = ["top_ping_511"]
