@@ -18,7 +18,7 @@ VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(COVER
 
 CHECKERS := $(wildcard dv/checkers/*.sv)
 TB_FILES := dv/tb/lv_tb_digitizer.sv dv/tb/lv_tb_apb.sv dv/tb/lv_tb_sink.sv dv/tb/lv_tb_monitor.sv \
-	dv/tb/lv_tb.sv
+	dv/tb/lv_tb_trace.sv dv/tb/lv_tb_queue.sv dv/tb/lv_tb.sv
 
 include tools/tools.mk
 
@@ -56,7 +56,7 @@ synth:
 # Top-level testbench
 tb: $(BUILD)/tb/Vlv_tb
 
-$(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null | grep -v '^+') $(CHECKERS) $(TB_FILES)
+$(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null | grep -v '^+') $(CHECKERS) $(TB_FILES) $(wildcard rtl/*.svh)
 	@mkdir -p $(BUILD)
 	@echo "tb: building the top-level testbench"
 	$(VERILATOR_BUILD) --top-module lv_tb -Mdir $(BUILD)/tb -o Vlv_tb \
@@ -137,6 +137,11 @@ unit-fpe:
 unit-corr:
 	$(PYTHON) dv/unit/corr/run.py --jobs $(JOBS) --build $(BUILD)/corr
 
+# Float64 study of the arrival bias and the DDC filter trade
+.PHONY: bias-study
+bias-study:
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.bias --study 64
+
 # Generated tables match their generators
 .PHONY: check-tables
 check-tables:
@@ -149,6 +154,24 @@ check-tables:
 .PHONY: unit-solver-program
 unit-solver-program:
 	$(PYTHON) scripts/lv_asm.py --check
+
+# Solver against the model, engine write by engine write
+SOLVE_SOURCES := rtl/lv_pkg.sv rtl/if/lv_geom_if.sv rtl/if/lv_stream_if.sv rtl/if/lv_fpe_if.sv \
+	+incdir+rtl $(addprefix rtl/,$(shell cat rtl/lv_fpe.f)) rtl/lv_solve.sv \
+	dv/checkers/lv_fpe_checker.sv dv/checkers/lv_solve_checker.sv dv/unit/solve/lv_solve_tb.sv
+
+.PHONY: unit-solve solver-check
+unit-solve:
+	@mkdir -p $(BUILD)/solve
+	$(PYTHON) dv/unit/solve/solve_cases.py --out $(BUILD)/solve
+	$(VERILATOR_BUILD) --top-module lv_solve_tb -Mdir $(BUILD)/solve/obj -o Vtb $(SOLVE_SOURCES) \
+		> $(BUILD)/solve/build.log 2>&1 || (tail -30 $(BUILD)/solve/build.log; exit 1)
+	$(BUILD)/solve/obj/Vtb +stim=$(BUILD)/solve/stim.txt +expect=$(BUILD)/solve/expect.txt \
+		+verilator+rand+reset+2 $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/solve.dat)
+
+# Random fixes through the operation list, outside continuous integration
+solver-check:
+	$(PYTHON) scripts/lv_asm.py --check --fixes 20000 --five 5000 --jobs $(JOBS)
 
 .PHONY: unit-assoc-full unit-assoc-proof
 unit-assoc-full unit-assoc-proof: unit-assoc-%:

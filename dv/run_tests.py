@@ -24,6 +24,7 @@ UNIT_TESTS = {
     "unit_assoc_full": ["make --no-print-directory unit-assoc-full JOBS=2"],
     "unit_assoc_proof": ["make --no-print-directory unit-assoc-proof JOBS=2"],
     "unit_solver_program": ["make --no-print-directory unit-solver-program"],
+    "unit_solve": ["make --no-print-directory unit-solve JOBS=2"],
     "tables": ["make --no-print-directory check-tables"],
 }
 
@@ -55,12 +56,25 @@ TOP_CASES = [
     "full_scale",
     "regs_map",
     "irq_queue",
+    "sweep_18k",
+    "sweep_21k",
+    "sweep_22k7",
+    "sweep_24k",
+    "sweep_27k",
+    "sweep_30k",
+    "sweep_32k",
+    "sweep_switched_24k",
+    "sweep_127",
+    "multipath_127",
+    "multipath_255",
     "duplicate",
     "cand_overflow",
+    "diverged",
+    "queue_full",
 ]
 
 # Cases that run for tens of minutes, outside the regular run (make test-long)
-LONG_CASES = ["realrate_8x511", "commit_1km"]
+LONG_CASES = ["realrate_8x511", "commit_1km", "sweep_255", "ping_511_18k", "multipath_511", "latency_real"]
 
 # Tests started ahead of the rest because they take the longest
 FIRST = ["top_ping_511"]
