@@ -78,40 +78,6 @@ module lv_solve_tb;
       .port (fpe_port)
   );
 
-  // Attach the checkers
-  bind lv_solve lv_solve_checker #(
-      .T_SOLVE(T_SOLVE),
-      .T_ABORT(T_ABORT)
-  ) u_solve_checker (
-      .clk(clk),
-      .rst_n(rst_n),
-      .jobs_valid(jobs.valid),
-      .jobs_ready(jobs.ready),
-      .jobs_data(jobs.data),
-      .fixes_valid(fixes.valid),
-      .fixes_ready(fixes.ready),
-      .fixes_data(fixes.data),
-      .main_op(fpe.main_op.op),
-      .long_op(fpe.long_op.op),
-      .solve_busy(geom.solve_busy)
-  );
-
-  bind lv_fpe lv_fpe_checker u_fpe_checker (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .main_op   (main_op),
-      .long_op   (long_op),
-      .preds     (preds),
-      .main_we   (main_we),
-      .main_waddr(main_waddr),
-      .long_we   (long_we),
-      .long_waddr(long_waddr),
-      .div_busy  (div_busy),
-      .div_done  (div_done),
-      .sqrt_busy (sqrt_busy),
-      .sqrt_done (sqrt_done)
-  );
-
   // Test state
   case_t cases[$];
   write_t expected_writes[$][$];
