@@ -82,6 +82,7 @@ def report_covers(files, by_test=False):
                     hits.setdefault(key, []).append(path.stem)
     print(f"{'checker':24s} {'cover point':32s} {'count':>10s}")
     missing = []
+    hit = 0
     for module, label, file_name in covers:
         if (file_name, label) not in counts:
             print(f"{module:24s} {label:32s} {'not found':>10s}")
@@ -91,9 +92,9 @@ def report_covers(files, by_test=False):
         print(f"{module:24s} {label:32s} {count:10d}")
         if by_test:
             print(f"    hit by {' '.join(sorted(hits.get((file_name, label), []))) or 'no test'}")
+        hit += count > 0
         if count == 0 and label not in COVER_EXCLUDED:
             missing.append(f"{module}.{label}")
-    hit = len(covers) - len(missing)
     print(f"measured {hit} of {len(covers)} cover points hit")
     for name in missing:
         print(f"coverage: cover point {name} never hit")
