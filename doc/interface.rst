@@ -311,5 +311,5 @@ write (``top_code_disable``, ``top_run_toggle``, ``top_abort_burst``). The
 upper ends include the spacing of at least 8 cycles between closes that fall
 due together. The figures leave out records that the sink or a LATE record
 held up. While the sink stalls and the job queue is full, a close waits for
-room, so its delay from the closing frame has no bound (up to 1,142,251
+room, so its delay from the closing frame has no bound (up to 1,142,557
 cycles in ``top_backpressure_stall``).
