@@ -56,7 +56,7 @@ synth:
 # Top-level testbench
 tb: $(BUILD)/tb/Vlv_tb
 
-$(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null | grep -v '^+') $(CHECKERS) $(TB_FILES)
+$(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null | grep -v '^+') $(CHECKERS) $(TB_FILES) $(wildcard rtl/*.svh)
 	@mkdir -p $(BUILD)
 	@echo "tb: building the top-level testbench"
 	$(VERILATOR_BUILD) --top-module lv_tb -Mdir $(BUILD)/tb -o Vlv_tb \
@@ -67,8 +67,8 @@ $(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/n
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
 
-# Mutation testing of the units whose own testbenches catch their mutants
-MUTANT_UNITS ?= fpe corr detect assoc
+# Mutation testing of every unit, each mutant against the test named in its row
+MUTANT_UNITS ?= fpe corr detect assoc ingest ddc regs solve
 
 .PHONY: mutants mutants-prove
 mutants:
@@ -113,6 +113,8 @@ DETECT_SOURCES := rtl/lv_pkg.sv rtl/if/lv_cfg_if.sv rtl/if/lv_stream_if.sv rtl/l
 	rtl/ram/lv_ram_sp.sv rtl/sim/fakeram7_2048x39.sv rtl/sim/fakeram7_64x256.sv +incdir+rtl \
 	rtl/lv_detect_pkg.sv rtl/lv_detect_power.sv rtl/lv_detect_cross.sv rtl/lv_detect_divider.sv \
 	rtl/lv_detect_update.sv rtl/lv_detect.sv dv/checkers/lv_detect_checker.sv \
+	dv/checkers/lv_prop_window.sv dv/checkers/lv_detect_bind.sv dv/checkers/lv_fifo_checker.sv \
+	dv/checkers/lv_fifo_bind.sv dv/checkers/lv_ram_checker.sv dv/checkers/lv_ram_bind.sv \
 	dv/unit/detect/lv_detect_tb.sv
 
 .PHONY: unit-detect-full unit-detect-proof unit-fpe
@@ -134,6 +136,11 @@ unit-fpe:
 .PHONY: unit-corr
 unit-corr:
 	$(PYTHON) dv/unit/corr/run.py --jobs $(JOBS) --build $(BUILD)/corr
+
+# Float64 study of the arrival bias and the DDC filter trade
+.PHONY: bias-study
+bias-study:
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.bias --study 64
 
 # Generated tables match their generators
 .PHONY: check-tables
