@@ -242,7 +242,7 @@ module lv_regs_queue
 
   assign m_axis_tvalid = rst_n && out_valid && (!out_beat.first || head_released);
   assign m_axis_tdata = out_beat.data;
-  assign m_axis_tlast = out_beat.last;
+  assign m_axis_tlast = out_valid && out_beat.last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
