@@ -210,6 +210,8 @@ def place_tags(definition, scene, bank, messages):
             raise ValueError(f"code {code} channel {ch} gives no arrival to place")
         if entry.get("edge") == "high":
             offset = bank.window * frontend.FRAC + int(entry.get("beyond", 0))
+        elif "shift" in entry:
+            offset = frontend.tag_diff(tags[(code, ch)], anchors[code]) + int(entry["shift"] * frontend.FRAC)
         else:
             offset = int(entry["offset"])
         target = (anchors[code] + offset) % frontend.TAG_MOD
