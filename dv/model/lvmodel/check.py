@@ -229,7 +229,8 @@ def main(argv=None):
         names = record.status_names(entry["status"])
         if want["status"] is not None:
             tally.check(entry["status"] == record.status_word(want["status"]),
-                        f"record {number} status {'|'.join(names) or 'none'}, expected {'|'.join(want['status'])}")
+                        f"record {number} status {'|'.join(names) or 'none'}, expected {'|'.join(want['status'])}",
+                        kind="status")
         tally.check(entry["sequence"] == expected_sequence(model, number),
                     f"record {number} sequence number {entry['sequence']}")
 
