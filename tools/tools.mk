@@ -11,3 +11,22 @@ SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_EFFORT ?= medium
 SYNTH_CMD = $(SYNTH_TOOL) tools/synth.tcl $(SYNTH_PLATFORM) $(RTL_F) $(SYNTH_SDC) $(SYNTH_DIR) \
 	$(JOBS) $(SYNTH_EFFORT)
+
+# Layout synthesis, with each unit kept as a module of its own
+PNR_SYNTH_CMD = $(SYNTH_TOOL) tools/pnr_synth.tcl $(SYNTH_PLATFORM) $(RTL_F) $(SYNTH_SDC) \
+	$(PNR_DIR)/synth $(JOBS) "$(addprefix lv_,$(PNR_ALL_UNITS))"
+
+# Place and route under OpenROAD-flow-scripts
+PNR_TOOL := laypnr
+PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v $(PNR_TOOL))
+
+# Equivalence of the routed units, proved inside the synthesized top level
+EQ_REF_CMD = $(SYNTH_TOOL) ref --top $(TOP) \
+	$(foreach lib,$(PNR_MACRO_LIBS),--lib $(SYNTH_PLATFORM)/lib/NLDM/$(lib)) \
+	-o $(PNR_DIR)/reference/lv_top_ref.v --findings $(PNR_DIR)/reference/lv_top_ref.found $(RTL_FILES)
+EQ_CMD = tools/prove_routed.sh $(SYNTH_PLATFORM) $(PNR_DIR)
+
+# Gate netlist from unknown state in the four-state simulator
+SIM4_TOOL := poppy
+NETLIST_RESET_CMD = $(SIM4_TOOL) sim -nospecify --top lv_reset_tb --seed 1 --build-threads $(JOBS) \
+	$(NETLIST_SOURCES) syn/netlist/lv_reset_tb.sv
