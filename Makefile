@@ -157,3 +157,80 @@ unit-assoc-full unit-assoc-proof: unit-assoc-%:
 		|| (tail -30 $(BUILD)/assoc/$*/build.log; exit 1)
 	$(BUILD)/assoc/$*/Vtb +verilator+rand+reset+2 \
 		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/assoc_$*.dat)
+
+# Layout of each unit at full size
+PNR_DIR := $(BUILD)/pnr
+PNR_ALL_UNITS := ingest ddc corr detect assoc fpe solve regs
+PNR_UNITS ?= $(PNR_ALL_UNITS)
+PNR_CORES ?= 4
+PNR_MACRO_LIBS := fakeram7_2048x39.lib fakeram7_64x256.lib fakeregfile_128x64.lib
+
+.PHONY: pnr pnr-synth pnr-check pnr-equivalence $(addprefix pnr-,$(PNR_ALL_UNITS))
+
+pnr: pnr-synth
+	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || exit 1; done
+	@status=0; $(MAKE) --no-print-directory pnr-check || status=1; \
+		$(MAKE) --no-print-directory pnr-equivalence || status=1; exit $$status
+
+# Synthesize with the units kept, split them apart and write the reference
+pnr-synth:
+	@echo "pnr: synthesizing $(TOP) with its units kept"
+	@mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/reference
+	$(PNR_SYNTH_CMD) > $(PNR_DIR)/synth/synth.log 2>&1 || (tail -20 $(PNR_DIR)/synth/synth.log; exit 1)
+	$(PYTHON) syn/split_netlist.py $(PNR_DIR)/synth/lv_top.v $(PNR_DIR)/units $(TOP) \
+		$(addprefix lv_,$(PNR_ALL_UNITS))
+	@echo "pnr: writing the reference of $(TOP) for the equivalence checks"
+	$(EQ_REF_CMD) > $(PNR_DIR)/reference/reference.log 2>&1 || (tail -20 $(PNR_DIR)/reference/reference.log; exit 1)
+
+# Place and route one unit from the split netlist
+$(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
+	@echo "pnr: placing and routing lv_$* on $(PNR_CORES) cores"
+	@rm -rf $(PNR_DIR)/flow/$* && mkdir -p $(PNR_DIR)/flow/$*
+	$(MAKE) --no-print-directory -C $(PNR_DIR)/flow/$* -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$* UNIT_NETLIST_DIR=$(abspath $(PNR_DIR)/units) \
+		WORK_HOME=$(abspath $(PNR_DIR)/flow/$*) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS) \
+		> $(PNR_DIR)/flow/$*/flow.log 2>&1 || (tail -30 $(PNR_DIR)/flow/$*/flow.log; exit 1)
+	@echo "pnr: lv_$* routed"
+
+# Read the sign-off figures of every unit laid out
+pnr-check:
+	$(PYTHON) syn/check_layout.py --flow $(PNR_DIR)/flow --summary $(PNR_DIR)/layout_summary.txt $(PNR_UNITS)
+
+# Prove the top level, with every routed unit in place, equal to its RTL
+pnr-equivalence:
+	$(EQ_CMD) $(PNR_UNITS)
+
+# Synthesized full-size netlist with the cell models of the platform
+NETLIST := $(PNR_DIR)/synth/lv_top.v
+NETLIST_DIR := $(BUILD)/netlist
+CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
+	asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+NETLIST_SOURCES = rtl/lv_pkg.sv $(MACRO_MODELS) $(CELL_MODELS) $(NETLIST)
+NETLIST_CASE ?= ping_63
+
+.PHONY: netlist-test netlist-reset
+
+$(NETLIST):
+	$(MAKE) --no-print-directory pnr-synth
+
+# Replay one top-level case on the netlist; the parameters of the testbench are
+# dropped, because the netlist has none
+netlist-test: $(NETLIST)
+	@mkdir -p $(NETLIST_DIR)
+	@echo "netlist-test: building the testbench around the netlist"
+	$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
+		-Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -CFLAGS -O1 --top-module lv_tb \
+		-Mdir $(NETLIST_DIR)/tb -o Vlv_tb $(NETLIST_SOURCES) \
+		$(filter-out dv/tb/lv_tb_monitor.sv,$(TB_FILES)) syn/netlist/lv_tb_monitor.sv \
+		> $(NETLIST_DIR)/tb.log 2>&1 || (tail -30 $(NETLIST_DIR)/tb.log; exit 1)
+	@echo "netlist-test: running $(NETLIST_CASE)"
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.cases --case $(NETLIST_CASE) --out $(NETLIST_DIR)/cases/$(NETLIST_CASE)
+	$(NETLIST_DIR)/tb/Vlv_tb +case=$(NETLIST_DIR)/cases/$(NETLIST_CASE) +verilator+rand+reset+2 +verilator+seed+1
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.check $(NETLIST_DIR)/cases/$(NETLIST_CASE)
+
+# Start the netlist from unknown state and check its control outputs
+netlist-reset: $(NETLIST)
+	@mkdir -p $(NETLIST_DIR)
+	@echo "netlist-reset: four-state run of the netlist from unknown state"
+	$(NETLIST_RESET_CMD)

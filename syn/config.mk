@@ -1,0 +1,42 @@
+# Levee-TDOA layout settings for one unit
+
+# The unit (UNIT) and the folder of its synthesized netlist (UNIT_NETLIST_DIR)
+# come from the make call.
+SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+export PLATFORM = asap7
+export DESIGN_NAME = lv_$(UNIT)
+export DESIGN_NICKNAME = lv_$(UNIT)
+
+# Netlist and constraints
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST_DIR)/lv_$(UNIT).v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(SYN_DIR)lv_top.sdc
+
+# Slow and fast corners, with the memory macros at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Memory macros of the RAM wrapper
+MACROS = fakeram7_2048x39 fakeram7_64x256 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.62
+
+# Sign-off figures at the end of the flow
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl
+
+# Give the correlator room around its 16 delay-line RAMs, which take most of
+# its area and leave narrow channels for the lane logic between them.
+ifeq ($(UNIT),corr)
+export CORE_UTILIZATION = 35
+endif
