@@ -40,3 +40,16 @@ export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl
 ifeq ($(UNIT),corr)
 export CORE_UTILIZATION = 35
 endif
+
+# Let the ports of the solver and the register block take every track of
+# the edge, because their geometry and configuration ports (2,827 and 6,809)
+# outnumber the positions left at the default spacing of two tracks.
+ifneq ($(filter solve regs,$(UNIT)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# Widen the register block's die as well, to bring its edge near the length
+# that its ports need.
+ifeq ($(UNIT),regs)
+export CORE_UTILIZATION = 35
+endif
