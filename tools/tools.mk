@@ -30,3 +30,5 @@ EQ_CMD = tools/prove_routed.sh $(SYNTH_PLATFORM) $(PNR_DIR)
 SIM4_TOOL := poppy
 NETLIST_RESET_CMD = $(SIM4_TOOL) sim -nospecify --top lv_reset_tb --seed 1 --build-threads $(JOBS) \
 	$(NETLIST_SOURCES) syn/netlist/lv_reset_tb.sv
+NETLIST_TEST_CMD = $(SIM4_TOOL) sim -nospecify --top lv_tb --seed 1 --build-threads $(JOBS) \
+	$(NETLIST_SOURCES) $(NETLIST_TB_FILES) +case=$(NETLIST_DIR)/cases/$(NETLIST_CASE)
