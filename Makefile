@@ -200,13 +200,16 @@ pnr-check:
 pnr-equivalence:
 	$(EQ_CMD) $(PNR_UNITS)
 
-# Synthesized full-size netlist with the cell models of the platform
+# Synthesized full-size netlist with the cell models of the platform, under
+# a wrapper that takes the parameters of lv_top
 NETLIST := $(PNR_DIR)/synth/lv_top.v
 NETLIST_DIR := $(BUILD)/netlist
+NETLIST_GATES := $(NETLIST_DIR)/lv_top_gates.v
 CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
 	asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
 	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
-NETLIST_SOURCES = rtl/lv_pkg.sv $(MACRO_MODELS) $(CELL_MODELS) $(NETLIST)
+NETLIST_SOURCES = rtl/lv_pkg.sv $(MACRO_MODELS) $(CELL_MODELS) $(NETLIST_GATES) syn/netlist/lv_top.sv
+NETLIST_TB_FILES = $(filter-out dv/tb/lv_tb_monitor.sv,$(TB_FILES)) syn/netlist/lv_tb_monitor.sv
 NETLIST_CASE ?= ping_63
 
 .PHONY: netlist-test netlist-reset
@@ -214,23 +217,19 @@ NETLIST_CASE ?= ping_63
 $(NETLIST):
 	$(MAKE) --no-print-directory pnr-synth
 
-# Replay one top-level case on the netlist; the parameters of the testbench are
-# dropped, because the netlist has none
-netlist-test: $(NETLIST)
+$(NETLIST_GATES): $(NETLIST)
 	@mkdir -p $(NETLIST_DIR)
-	@echo "netlist-test: building the testbench around the netlist"
-	$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
-		-Wno-fatal -Wno-lint -Wno-style -Wno-PINNOTFOUND -CFLAGS -O1 --top-module lv_tb \
-		-Mdir $(NETLIST_DIR)/tb -o Vlv_tb $(NETLIST_SOURCES) \
-		$(filter-out dv/tb/lv_tb_monitor.sv,$(TB_FILES)) syn/netlist/lv_tb_monitor.sv \
-		> $(NETLIST_DIR)/tb.log 2>&1 || (tail -30 $(NETLIST_DIR)/tb.log; exit 1)
-	@echo "netlist-test: running $(NETLIST_CASE)"
+	sed 's/^module lv_top(/module lv_top_gates(/' $< > $@
+
+# Replay one top-level case on the netlist and check it with the model
+netlist-test: $(NETLIST_GATES)
+	@echo "netlist-test: writing $(NETLIST_CASE)"
 	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.cases --case $(NETLIST_CASE) --out $(NETLIST_DIR)/cases/$(NETLIST_CASE)
-	$(NETLIST_DIR)/tb/Vlv_tb +case=$(NETLIST_DIR)/cases/$(NETLIST_CASE) +verilator+rand+reset+2 +verilator+seed+1
+	@echo "netlist-test: running $(NETLIST_CASE) on the netlist"
+	$(NETLIST_TEST_CMD)
 	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.check $(NETLIST_DIR)/cases/$(NETLIST_CASE)
 
 # Start the netlist from unknown state and check its control outputs
-netlist-reset: $(NETLIST)
-	@mkdir -p $(NETLIST_DIR)
+netlist-reset: $(NETLIST_GATES)
 	@echo "netlist-reset: four-state run of the netlist from unknown state"
 	$(NETLIST_RESET_CMD)

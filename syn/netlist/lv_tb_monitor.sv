@@ -46,15 +46,15 @@ module lv_tb_monitor (
   logic fix_valid;
   logic fix_ready;
 
-  assign msg_valid = lv_tb.u_dut.u_assoc.\msgs.valid ;
-  assign msg_ready = lv_tb.u_dut.u_assoc.\msgs.ready ;
-  assign msg_data = det_msg_t'(lv_tb.u_dut.u_assoc.\msgs.data );
-  assign job_valid = lv_tb.u_dut.u_solve.\jobs.valid ;
-  assign job_ready = lv_tb.u_dut.u_solve.\jobs.ready ;
-  assign job_data = job_t'(lv_tb.u_dut.u_solve.\jobs.data );
-  assign fix_valid = lv_tb.u_dut.u_regs.\fixes.valid ;
-  assign fix_ready = lv_tb.u_dut.u_regs.\fixes.ready ;
-  assign fix_data = fix_t'(lv_tb.u_dut.u_regs.\fixes.data );
+  assign msg_valid = lv_tb.u_dut.u_gates.u_assoc.\msgs.valid ;
+  assign msg_ready = lv_tb.u_dut.u_gates.u_assoc.\msgs.ready ;
+  assign msg_data = det_msg_t'(lv_tb.u_dut.u_gates.u_assoc.\msgs.data );
+  assign job_valid = lv_tb.u_dut.u_gates.u_solve.\jobs.valid ;
+  assign job_ready = lv_tb.u_dut.u_gates.u_solve.\jobs.ready ;
+  assign job_data = job_t'(lv_tb.u_dut.u_gates.u_solve.\jobs.data );
+  assign fix_valid = lv_tb.u_dut.u_gates.u_regs.\fixes.valid ;
+  assign fix_ready = lv_tb.u_dut.u_gates.u_regs.\fixes.ready ;
+  assign fix_data = fix_t'(lv_tb.u_dut.u_gates.u_regs.\fixes.data );
 
   // Log arrivals, jobs and fixes
   always_ff @(posedge clk) begin
