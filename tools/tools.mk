@@ -20,11 +20,9 @@ PNR_SYNTH_CMD = $(SYNTH_TOOL) tools/pnr_synth.tcl $(SYNTH_PLATFORM) $(RTL_F) $(S
 PNR_TOOL := laypnr
 PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v $(PNR_TOOL))
 
-# Equivalence of the routed units, proved inside the synthesized top level
-EQ_REF_CMD = $(SYNTH_TOOL) ref --top $(TOP) \
-	$(foreach lib,$(PNR_MACRO_LIBS),--lib $(SYNTH_PLATFORM)/lib/NLDM/$(lib)) \
-	-o $(PNR_DIR)/reference/lv_top_ref.v --findings $(PNR_DIR)/reference/lv_top_ref.found $(RTL_FILES)
-EQ_CMD = tools/prove_routed.sh $(SYNTH_PLATFORM) $(PNR_DIR)
+# Equivalence of each routed unit inside the top level, with the other units
+# compared at their ports
+EQ_CMD = tools/prove_routed.sh $(SYNTH_PLATFORM) $(PNR_DIR) $(RTL_F)
 
 # Gate netlist from unknown state in the four-state simulator
 SIM4_TOOL := poppy
