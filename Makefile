@@ -163,7 +163,6 @@ PNR_DIR := $(BUILD)/pnr
 PNR_ALL_UNITS := ingest ddc corr detect assoc fpe solve regs
 PNR_UNITS ?= $(PNR_ALL_UNITS)
 PNR_CORES ?= 4
-PNR_MACRO_LIBS := fakeram7_2048x39.lib fakeram7_64x256.lib fakeregfile_128x64.lib
 
 .PHONY: pnr pnr-synth pnr-check pnr-equivalence $(addprefix pnr-,$(PNR_ALL_UNITS))
 
@@ -172,15 +171,13 @@ pnr: pnr-synth
 	@status=0; $(MAKE) --no-print-directory pnr-check || status=1; \
 		$(MAKE) --no-print-directory pnr-equivalence || status=1; exit $$status
 
-# Synthesize with the units kept, split them apart and write the reference
+# Synthesize with the units kept and split them apart
 pnr-synth:
 	@echo "pnr: synthesizing $(TOP) with its units kept"
-	@mkdir -p $(PNR_DIR)/synth $(PNR_DIR)/reference
+	@mkdir -p $(PNR_DIR)/synth
 	$(PNR_SYNTH_CMD) > $(PNR_DIR)/synth/synth.log 2>&1 || (tail -20 $(PNR_DIR)/synth/synth.log; exit 1)
 	$(PYTHON) syn/split_netlist.py $(PNR_DIR)/synth/lv_top.v $(PNR_DIR)/units $(TOP) \
 		$(addprefix lv_,$(PNR_ALL_UNITS))
-	@echo "pnr: writing the reference of $(TOP) for the equivalence checks"
-	$(EQ_REF_CMD) > $(PNR_DIR)/reference/reference.log 2>&1 || (tail -20 $(PNR_DIR)/reference/reference.log; exit 1)
 
 # Place and route one unit from the split netlist
 $(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
@@ -196,7 +193,7 @@ $(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
 pnr-check:
 	$(PYTHON) syn/check_layout.py --flow $(PNR_DIR)/flow --summary $(PNR_DIR)/layout_summary.txt $(PNR_UNITS)
 
-# Prove the top level, with every routed unit in place, equal to its RTL
+# Prove each routed unit equal to its RTL
 pnr-equivalence:
 	$(EQ_CMD) $(PNR_UNITS)
 

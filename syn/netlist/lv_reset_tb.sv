@@ -9,7 +9,7 @@ module lv_reset_tb;
   localparam int unsigned N_CH = 8;
   localparam int unsigned FRAME_W = INDEX_W + SAMPLE_W * N_CH;
   localparam int unsigned RESET_CYCLES = 16;
-  localparam int unsigned RUN_CYCLES = 200;
+  parameter int unsigned RUN_CYCLES = 200;
   localparam int unsigned SETTLE_CYCLES = 2;
 
   logic clk;

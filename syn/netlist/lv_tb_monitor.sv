@@ -56,6 +56,13 @@ module lv_tb_monitor (
   assign fix_ready = lv_tb.u_dut.u_gates.u_regs.\fixes.ready ;
   assign fix_data = fix_t'(lv_tb.u_dut.u_gates.u_regs.\fixes.data );
 
+  // Report progress, as the netlist runs slowly
+  always_ff @(posedge clk) begin
+    if (cycle % 100000 == 0 && cycle != 0) begin
+      $display("netlist: cycle %0d, %0d markers, %0d jobs", cycle, markers, job_cycle.size());
+    end
+  end
+
   // Log arrivals, jobs and fixes
   always_ff @(posedge clk) begin
     if (!tb_rst_n) begin
