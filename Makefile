@@ -174,7 +174,7 @@ pnr: pnr-synth
 # Synthesize with the units kept and split them apart
 pnr-synth:
 	@echo "pnr: synthesizing $(TOP) with its units kept"
-	@mkdir -p $(PNR_DIR)/synth
+	@rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
 	$(PNR_SYNTH_CMD) > $(PNR_DIR)/synth/synth.log 2>&1 || (tail -20 $(PNR_DIR)/synth/synth.log; exit 1)
 	$(PYTHON) syn/split_netlist.py $(PNR_DIR)/synth/lv_top.v $(PNR_DIR)/units $(TOP) \
 		$(addprefix lv_,$(PNR_ALL_UNITS))
