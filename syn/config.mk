@@ -36,8 +36,10 @@ export PLACE_DENSITY = 0.62
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl
 
 # Give the correlator room around its 16 delay-line RAMs, which take most of
-# its area and leave narrow channels for the lane logic between them.
-ifeq ($(UNIT),corr)
+# its area and leave narrow channels for the lane logic between them. The
+# detector's history RAM is 166.6 um tall, so its core must be larger than
+# the detector's cells alone would need.
+ifneq ($(filter corr detect,$(UNIT)),)
 export CORE_UTILIZATION = 35
 endif
 
