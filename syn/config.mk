@@ -55,3 +55,8 @@ endif
 ifeq ($(UNIT),regs)
 export CORE_UTILIZATION = 35
 endif
+
+# Place the DDC's four history RAMs by hand, away from the supply straps.
+ifeq ($(UNIT),ddc)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)ddc_macros.tcl
+endif
