@@ -95,9 +95,9 @@ def main():
     header = (f"{'unit':8} {'cells':>7} {'area_um2':>9} {'macros':>6} {'setup_WC':>9} {'hold_WC':>8} "
               f"{'setup_BC':>9} {'hold_BC':>8} {'nets':>7} {'unrouted':>8} {'drc':>4}  result")
     lines = [header]
+    print(header, flush=True)
     failed = 0
     for unit in args.units:
-        print(f"check: reading the layout of lv_{unit}", flush=True)
         row, faults = check_unit(args.flow, unit)
         if "cells" in row:
             line = (f"{unit:8} {row['cells']:7.0f} {row['area']:9.1f} {row['macros']:6.0f} "
@@ -114,7 +114,6 @@ def main():
     if args.summary:
         args.summary.parent.mkdir(parents=True, exist_ok=True)
         args.summary.write_text(text)
-    print(text, end="")
     if failed:
         print(f"check: {failed} of {len(args.units)} units fail the sign-off rules")
         return 1
