@@ -8,7 +8,7 @@ import sys
 
 CORNERS = ("WC", "BC")
 CORNER_KEYS = ("setup_slack", "hold_slack", "setup_tns", "hold_tns")
-COUNT_KEYS = ("signal_nets", "unrouted_nets", "macros", "unplaced_macros", "cells")
+COUNT_KEYS = ("signal_nets", "unrouted_nets", "macros", "unplaced_macros", "halo_intrusions", "cells")
 DRC_ENTRY = re.compile(r"^\s*violation type:", re.IGNORECASE)
 
 
@@ -80,6 +80,8 @@ def check_unit(flow_dir, unit):
         faults.append(f"{drc} router DRC violations")
     if figures["unplaced_macros"]:
         faults.append(f"{figures['unplaced_macros']:.0f} macros not placed")
+    if figures["halo_intrusions"]:
+        faults.append(f"{figures['halo_intrusions']:.0f} cells inside a macro halo")
     row.update(cells=figures["cells"], area=figures["area"], nets=figures["signal_nets"],
                unrouted=figures["unrouted_nets"], drc=drc, macros=figures["macros"])
     return row, faults

@@ -32,8 +32,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.62
 
-# Sign-off figures at the end of the flow
+# Sign-off figures at the end of the flow. The flow drops its own macro
+# settings before that step, so the halo is handed on under a name of ours.
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl
+export SIGNOFF_MACRO_HALO = $(MACRO_PLACE_HALO)
 
 # Give the correlator room around its 16 delay-line RAMs, which take most of
 # its area and leave narrow channels for the lane logic between them. The

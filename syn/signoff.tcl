@@ -49,6 +49,11 @@ foreach inst [$block getInsts] {
 puts $report "macros $macros"
 puts $report "unplaced_macros $unplaced_macros"
 
+# Count the cells inside the halo of a macro
+source [file join [file dirname [info script]] macro_halo.tcl]
+lassign $::env(SIGNOFF_MACRO_HALO) halo_x halo_y
+puts $report "halo_intrusions [count_halo_intrusions $block $halo_x $halo_y]"
+
 # Take the cell count and area without fill and tap cells
 set cells 0
 set area 0.0
