@@ -74,8 +74,10 @@ module lv_reset_tb;
       if ($isunknown(controls[5-bit_index])) begin
         errors++;
         unknown_cycles[bit_index]++;
-        if (unknown_cycles[bit_index] <= 2) $display("reset: %s cycle %0d: %s is %b", phase, cycle, names[bit_index],
-                                   controls[5-bit_index]);
+        if (unknown_cycles[bit_index] <= 2)
+          $display(
+              "reset: %s cycle %0d: %s is %b", phase, cycle, names[bit_index], controls[5-bit_index]
+          );
       end
     end
   endtask
@@ -125,8 +127,8 @@ module lv_reset_tb;
     // Sum up each output
     foreach (names[index]) begin
       if (unknown_cycles[index] != 0) begin
-        $display("reset: %s unknown in %0d of %0d checked cycles", names[index], unknown_cycles[index],
-                 RESET_CYCLES - SETTLE_CYCLES + RUN_CYCLES);
+        $display("reset: %s unknown in %0d of %0d checked cycles", names[index],
+                 unknown_cycles[index], RESET_CYCLES - SETTLE_CYCLES + RUN_CYCLES);
       end
     end
 

@@ -48,13 +48,13 @@ module lv_tb_monitor (
 
   assign msg_valid = lv_tb.u_dut.u_gates.u_assoc.\msgs.valid ;
   assign msg_ready = lv_tb.u_dut.u_gates.u_assoc.\msgs.ready ;
-  assign msg_data = det_msg_t'(lv_tb.u_dut.u_gates.u_assoc.\msgs.data );
+  assign msg_data  = det_msg_t'(lv_tb.u_dut.u_gates.u_assoc.\msgs.data );
   assign job_valid = lv_tb.u_dut.u_gates.u_solve.\jobs.valid ;
   assign job_ready = lv_tb.u_dut.u_gates.u_solve.\jobs.ready ;
-  assign job_data = job_t'(lv_tb.u_dut.u_gates.u_solve.\jobs.data );
+  assign job_data  = job_t'(lv_tb.u_dut.u_gates.u_solve.\jobs.data );
   assign fix_valid = lv_tb.u_dut.u_gates.u_regs.\fixes.valid ;
   assign fix_ready = lv_tb.u_dut.u_gates.u_regs.\fixes.ready ;
-  assign fix_data = fix_t'(lv_tb.u_dut.u_gates.u_regs.\fixes.data );
+  assign fix_data  = fix_t'(lv_tb.u_dut.u_gates.u_regs.\fixes.data );
 
   // Report progress, as the netlist runs slowly
   always_ff @(posedge clk) begin
@@ -71,32 +71,27 @@ module lv_tb_monitor (
       if (msg_valid && msg_ready) begin
         if (msg_data.kind == MSG_ARRIVAL) begin
           $fdisplay(fd, "%0d arrival code %0d ch %0d tag %015h cut %0d overflow %0d", cycle,
-                    msg_data.code, msg_data.ch,
-                    msg_data.time_tag, msg_data.cut,
-                    msg_data.overflow);
+                    msg_data.code, msg_data.ch, msg_data.time_tag, msg_data.cut, msg_data.overflow);
           $fflush(fd);
         end else begin
           markers <= markers + 1;
           if (msg_data.disc) begin
-            $fdisplay(fd, "%0d marker disc time %015h gap %015h %015h", cycle,
-                      msg_data.time_tag, msg_data.gap_lo,
-                      msg_data.gap_hi);
+            $fdisplay(fd, "%0d marker disc time %015h gap %015h %015h", cycle, msg_data.time_tag,
+                      msg_data.gap_lo, msg_data.gap_hi);
           end
         end
       end
       if (job_valid && job_ready) begin
         $fdisplay(fd, "%0d job code %0d mask %02h count %0d t_ref %015h close %0d flags %05b",
-                  cycle, job_data.code, job_data.mask,
-                  job_data.count, job_data.t_ref,
+                  cycle, job_data.code, job_data.mask, job_data.count, job_data.t_ref,
                   job_data.close_cycle, job_data.flags);
         $fflush(fd);
         close_cycle.push_back(longint'(job_data.close_cycle));
         job_cycle.push_back(cycle);
       end
       if (fix_valid && fix_ready) begin
-        $fdisplay(fd, "%0d fix code %0d status %03h release %0d", cycle,
-                  fix_data.code, fix_data.status,
-                  fix_data.release_cycle);
+        $fdisplay(fd, "%0d fix code %0d status %03h release %0d", cycle, fix_data.code,
+                  fix_data.status, fix_data.release_cycle);
         $fflush(fd);
       end
     end
