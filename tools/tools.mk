@@ -18,7 +18,7 @@ PNR_SYNTH_CMD = $(SYNTH_TOOL) tools/pnr_synth.tcl $(SYNTH_PLATFORM) $(RTL_F) $(S
 
 # Place and route under OpenROAD-flow-scripts
 PNR_TOOL := laypnr
-PNR_FLOW_VARS = OPENROAD_EXE=$(shell command -v $(PNR_TOOL))
+PNR_FLOW_VARS = OPENROAD_EXE=$(or $(shell command -v $(PNR_TOOL)),$(error $(PNR_TOOL) is not on PATH))
 
 # Equivalence of each routed unit inside the top level, with the other units
 # compared at their ports
