@@ -183,3 +183,76 @@ unit-assoc-full unit-assoc-proof: unit-assoc-%:
 		|| (tail -30 $(BUILD)/assoc/$*/build.log; exit 1)
 	$(BUILD)/assoc/$*/Vtb +verilator+rand+reset+2 \
 		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/assoc_$*.dat)
+
+# Layout of each unit at full size
+PNR_DIR := $(BUILD)/pnr
+PNR_ALL_UNITS := ingest ddc corr detect assoc fpe solve regs
+PNR_UNITS ?= $(PNR_ALL_UNITS)
+PNR_CORES ?= 4
+
+.PHONY: pnr pnr-synth pnr-check pnr-equivalence $(addprefix pnr-,$(PNR_ALL_UNITS))
+
+pnr: pnr-synth
+	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || exit 1; done
+	@status=0; $(MAKE) --no-print-directory pnr-check || status=1; \
+		$(MAKE) --no-print-directory pnr-equivalence || status=1; exit $$status
+
+# Synthesize with the units kept and split them apart
+pnr-synth:
+	@echo "pnr: synthesizing $(TOP) with its units kept"
+	@rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
+	$(PNR_SYNTH_CMD) > $(PNR_DIR)/synth/synth.log 2>&1 || (tail -20 $(PNR_DIR)/synth/synth.log; exit 1)
+	$(PYTHON) syn/split_netlist.py $(PNR_DIR)/synth/lv_top.v $(PNR_DIR)/units $(TOP) \
+		$(addprefix lv_,$(PNR_ALL_UNITS))
+
+# Place and route one unit from the split netlist
+$(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
+	@echo "pnr: placing and routing lv_$* on $(PNR_CORES) cores"
+	@rm -rf $(PNR_DIR)/flow/$* && mkdir -p $(PNR_DIR)/flow/$*
+	$(MAKE) --no-print-directory -C $(PNR_DIR)/flow/$* -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$* UNIT_NETLIST_DIR=$(abspath $(PNR_DIR)/units) \
+		WORK_HOME=$(abspath $(PNR_DIR)/flow/$*) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS) \
+		> $(PNR_DIR)/flow/$*/flow.log 2>&1 || (tail -30 $(PNR_DIR)/flow/$*/flow.log; exit 1)
+	@echo "pnr: lv_$* routed"
+
+# Read the sign-off figures of every unit laid out
+pnr-check:
+	$(PYTHON) syn/check_layout.py --flow $(PNR_DIR)/flow --summary $(PNR_DIR)/layout_summary.txt $(PNR_UNITS)
+
+# Prove each routed unit equal to its RTL
+pnr-equivalence:
+	$(EQ_CMD) $(PNR_UNITS)
+
+# Synthesized full-size netlist with the cell models of the platform, under
+# a wrapper that takes the parameters of lv_top
+NETLIST := $(PNR_DIR)/synth/lv_top.v
+NETLIST_DIR := $(BUILD)/netlist
+NETLIST_GATES := $(NETLIST_DIR)/lv_top_gates.v
+CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
+	asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
+	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+NETLIST_SOURCES = rtl/lv_pkg.sv $(MACRO_MODELS) $(CELL_MODELS) $(NETLIST_GATES) syn/netlist/lv_top.sv
+NETLIST_TB_FILES = $(filter-out dv/tb/lv_tb_monitor.sv,$(TB_FILES)) syn/netlist/lv_tb_monitor.sv
+NETLIST_CASE ?= ping_63
+
+.PHONY: netlist-test netlist-reset
+
+$(NETLIST):
+	$(MAKE) --no-print-directory pnr-synth
+
+$(NETLIST_GATES): $(NETLIST)
+	@mkdir -p $(NETLIST_DIR)
+	sed 's/^module lv_top(/module lv_top_gates(/' $< > $@
+
+# Replay one top-level case on the netlist and check it with the model
+netlist-test: $(NETLIST_GATES)
+	@echo "netlist-test: writing $(NETLIST_CASE)"
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.cases --case $(NETLIST_CASE) --out $(NETLIST_DIR)/cases/$(NETLIST_CASE)
+	@echo "netlist-test: running $(NETLIST_CASE) on the netlist"
+	$(NETLIST_TEST_CMD)
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.check $(NETLIST_DIR)/cases/$(NETLIST_CASE)
+
+# Start the netlist from unknown state and check its control outputs
+netlist-reset: $(NETLIST_GATES)
+	@echo "netlist-reset: four-state run of the netlist from unknown state"
+	$(NETLIST_RESET_CMD)

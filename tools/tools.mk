@@ -11,3 +11,22 @@ SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_EFFORT ?= medium
 SYNTH_CMD = $(SYNTH_TOOL) tools/synth.tcl $(SYNTH_PLATFORM) $(RTL_F) $(SYNTH_SDC) $(SYNTH_DIR) \
 	$(JOBS) $(SYNTH_EFFORT)
+
+# Layout synthesis, with each unit kept as a module of its own
+PNR_SYNTH_CMD = $(SYNTH_TOOL) tools/pnr_synth.tcl $(SYNTH_PLATFORM) $(RTL_F) $(SYNTH_SDC) \
+	$(PNR_DIR)/synth $(JOBS) "$(addprefix lv_,$(PNR_ALL_UNITS))"
+
+# Place and route under OpenROAD-flow-scripts
+PNR_TOOL := laypnr
+PNR_FLOW_VARS = OPENROAD_EXE=$(or $(shell command -v $(PNR_TOOL)),$(error $(PNR_TOOL) is not on PATH))
+
+# Equivalence of each routed unit inside the top level, with the other units
+# compared at their ports
+EQ_CMD = tools/prove_routed.sh $(SYNTH_PLATFORM) $(PNR_DIR) $(RTL_F)
+
+# Gate netlist from unknown state in the four-state simulator
+SIM4_TOOL := poppy
+NETLIST_RESET_CMD = $(SIM4_TOOL) sim -nospecify --top lv_reset_tb --seed 1 --build-threads $(JOBS) \
+	$(NETLIST_SOURCES) syn/netlist/lv_reset_tb.sv
+NETLIST_TEST_CMD = $(SIM4_TOOL) sim -nospecify --top lv_tb --seed 1 --build-threads $(JOBS) \
+	$(NETLIST_SOURCES) $(NETLIST_TB_FILES) +case=$(NETLIST_DIR)/cases/$(NETLIST_CASE)
