@@ -149,9 +149,9 @@ Registers fall into three classes:
 - Live registers take effect on the cycle after the write.
 - Shadowed registers (the geometry) are copied into an active bank by COMMIT.
 
-=========  ======================  =====  ======  =============================================================
+=========  ======================  ====== ======  =============================================================
 offset     name                    class  reset   fields
-=========  ======================  =====  ======  =============================================================
+=========  ======================  ====== ======  =============================================================
 0x000      ID                      RO     see     ``[31:0]`` 0x4C565444
 0x004      CTRL                    live   0       ``[0]`` RUN. ``[1]`` COMMIT, write 1 to request a commit, reads 0
 0x008      STATUS                  RO     0       ``[0]`` RUN. ``[1]`` GEOM_PENDING. ``[2]`` current bank. ``[12:8]`` records in the queue. ``[19:16]`` epoch, 0 after reset and advanced when RUN rises
@@ -175,7 +175,7 @@ offset     name                    class  reset   fields
 0x0E4      APERTURE                shadow 0       ``[26:0]`` unsigned Q11.16 metres
 0x100+4k   COUNTER[k]              RO     0       ``[31:0]`` wrapping event counts, see below
 0x400+64c  CODE_CHIPS[c]           static 0       16 words per code, chip j in bit ``j % 32`` of word ``j / 32``
-=========  ======================  =====  ======  =============================================================
+=========  ======================  ====== ======  =============================================================
 
 A chip bit of 0 is transmitted as +1 and a chip bit of 1 as -1. Chip 0 is
 transmitted first. Addresses of channels or codes at or above N_CH or N_CODES
