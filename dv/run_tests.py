@@ -77,7 +77,7 @@ TOP_CASES = [
 LONG_CASES = ["realrate_8x511", "commit_1km", "sweep_255", "ping_511_18k", "multipath_511", "latency_real"]
 
 # Tests started ahead of the rest because they take the longest
-FIRST = ["top_ping_511"]
+FIRST = ["top_ping_511", "top_multipath_255", "top_sweep_127", "top_snr_0db", "top_sweep_63"]
 
 # Tests left out of the coverage run, with the reason
 COVERAGE_LEFT_OUT = {
