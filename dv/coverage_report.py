@@ -178,7 +178,10 @@ def main():
 
     print("cover points of the checkers", flush=True)
     covered = report_covers(data, args.by_test)
-    print("coverage: every cover point hit" if covered else "coverage: cover points missed")
+    if covered:
+        print(f"coverage: every cover point hit but the {len(COVER_EXCLUDED)} excluded")
+    else:
+        print("coverage: cover points missed")
     return 0 if met and covered else 1
 
 

@@ -29,50 +29,68 @@ beacon position in binary32 arithmetic with a constant latency. It runs on one
 
 - AXI4-Stream frame input of eight 24-bit samples and a 48-bit index, with
   gap, stale-frame and wrap handling and per-channel cable-delay correction.
-- A DDC with a shared 32-bit NCO and a 63-tap decimating filter to 24 kS/s
-  complex baseband at 24 bits, one channel decimating per frame.
+- A DDC with a shared 32-bit NCO and a 63-tap Kaiser-windowed decimating
+  filter to 24 kS/s complex baseband at 24 bits, one channel decimating per
+  frame.
 - A BPSK matched filter for eight codes of up to 511 chips, one delay-line
   read a cycle into 16 add/subtract lanes and an energy lane.
 - CFAR detection with an absolute floor and an energy gate, first-path
   selection within 12 dB of the window maximum, parabolic interpolation to
-  12 fractional bits with a generated bias correction.
+  12 fractional bits with a bias correction measured on a single band-limited
+  chip, so that it holds for every code and carrier.
 - Association of each code's arrivals into TDOAs and range differences, with
   gap detection over the ping's extent and two geometry banks.
 - A constant-latency solve on a microcoded binary32 engine: Chan's two-step
-  weighted least squares, then four Gauss-Newton iterations with compensated
-  final residuals.
+  weighted least squares, with Chan's closed form for as many equations as
+  unknowns as the start when the first step is near singular, then four
+  Gauss-Newton iterations with compensated final residuals.
 - APB4 registers, a 16-record fix queue released at a fixed latency after each
   window closes, and a level interrupt.
 
-The ports, registers and record layout are specified in
-`doc/interface.rst`, the arithmetic of every stage in `doc/datapath.rst` and
-the solver program in `doc/solver.rst`. Software uses
-`include/lv_tdoa_regs.h`.
+The ports, registers, record layout and what the block assumes of the
+digitizers and the beacon's ping are specified in `doc/interface.rst`, the
+arithmetic of every stage in `doc/datapath.rst` and the solver program in
+`doc/solver.rst`. Software uses `include/lv_tdoa_regs.h`.
+
+The block times a ping to 2 us only when the ping meets the assumption of the
+interface specification (Digitizer and ping): its chips are shaped before they
+are mixed to the carrier, or hard-switched chips flip within 4 degrees of a
+carrier peak or zero crossing. A hard-switched ping whose chip edges fall
+elsewhere on a carrier that is a multiple of 3 kHz is timed several
+microseconds late, because its mirror image lies in band.
 
 ## Using the repository
 
 ```
-make lint       # Verilator -Wall and slang at full and proof size
-make elab       # synthesis read of the whole design: latches, loops, drivers
-make test       # unit testbenches and top-level cases against the model
-make formal     # SymbiYosys proofs at the proof parameters
-make coverage   # the same tests with line and branch coverage of the RTL
-make mutants    # planted faults in the units with their own testbenches
-make test-long  # top-level cases that take tens of minutes
-make synth      # synthesis and timing at the ASAP7 slow corner
+make lint           # Verilator -Wall and slang at full and proof size
+make elab           # synthesis read of the whole design: latches, loops, drivers
+make test           # unit testbenches and top-level cases against the model
+make formal         # SymbiYosys proofs at the proof parameters
+make coverage       # the same tests with line, branch and cover-point coverage
+make mutants        # planted faults in every unit against their named tests
+make test-long      # top-level cases that take tens of minutes
+make solver-check   # 20,000 random fixes through the solver's operation list
+make bias-study     # float64 study of the peak bias, the carrier and the filter
+make synth          # synthesis and timing at the ASAP7 slow corner
+make pnr            # layout of every unit, sign-off checks and equivalence
+make netlist-reset  # the synthesized netlist from unknown state through reset
+make netlist-test   # one top-level case on the synthesized netlist
 ```
 
 `bash .ci/run` installs the Python packages it needs and runs lint, elab,
 formal, test, coverage and mutants. The RTL file list is `rtl/lv_top.f`, and the
 simulation models of the ASAP7 memory macros are listed in
 `rtl/sim/macros.f`. The tools that run each step, and their versions, are
-listed in `tools/README.rst`, and the timing constraints are in `syn/`.
+listed in `tools/README.rst`. The timing constraints, the layout settings and
+the layout results of each unit are in `syn/`.
 
 The top-level tests replay stimulus and expected records written by the
 Python reference model in `dv/model` from case definitions in
 `dv/tests/cases`. The model is bit-exact for the fixed-point front end, steps
 the solver's operation list through softfloatpy and carries a NumPy float64
-reference for accuracy.
+reference for accuracy. Every solve in a top-level case is also compared with
+the model operation by operation at the engine's issue port and write-back.
+The test plan, with the cover point of each feature, is `dv/testplan.rst`.
 
 ## Measured results
 
@@ -81,68 +99,96 @@ printed by `make test`.
 
 | figure | value | target | make target |
 | --- | --- | --- | --- |
-| absolute arrival error, noise-free 63-chip pings over 64 fractional delays | 0.946 us worst | 2 us | `make test` (top_sweep_63) |
-| absolute arrival error, one noise-free 511-chip ping | 0.212 us worst | 2 us | `make test-long` (top_ping_511) |
-| rms arrival error at 0 dB per-sample SNR, 24 pings, against the float64 front end | 1.473 us against 1.469 us, ratio 1.002 | ratio 1.25 | `make test` (top_snr_0db) |
-| fix against the float64 Chan-plus-Taylor solve | 0.009 mm worst | 5 mm | `make test` |
+| absolute arrival error, noise-free band-limited 63-chip pings over 64 fractional delays at 18, 21, 22.7, 24, 27, 30 and 32 kHz | 0.122 us worst | 2 us | `make test` (top_sweep_18k to top_sweep_32k) |
+| the same, 127-chip code at 19.5 kHz | 0.092 us | 2 us | `make test` (top_sweep_127) |
+| the same, 255-chip code at 28.5 kHz | 0.020 us | 2 us | `make test-long` (top_sweep_255) |
+| one noise-free hard-switched 511-chip ping at 25 kHz | 0.061 us | 2 us | `make test` (top_ping_511) |
+| one noise-free band-limited 511-chip ping at 18 kHz | 0.012 us | 2 us | `make test-long` (top_ping_511_18k) |
+| hard-switched 63-chip pings over 64 delays, edges at carrier peaks, 24 kHz | 0.214 us | 2 us | `make test` (top_sweep_switched_24k) |
+| hard-switched 63-chip pings over 64 delays at 21.5 kHz | 0.671 us | 2 us | `make test` (top_sweep_63) |
+| rms arrival error at 0 dB per-sample SNR, 24 pings, against the float64 front end | 1.763 us against 1.760 us, ratio 1.002 | ratio 1.25 | `make test` (top_snr_0db) |
+| echo 10 dB stronger and 8 ms later, 255-chip code | direct path reported, 0.034 us | direct path | `make test` (top_multipath_255) |
+| two overlapping 63-chip beacons | 7.1 us worst, every ping reported once | 2 us (timing use case) | `make test` (top_two_beacons) |
+| eight overlapping 511-chip beacons at 192 kS/s | 11.8 us worst, every ping reported, no frame late | 2 us (timing use case), no frame late | `make test-long` (top_realrate_8x511) |
+| fix against the float64 Chan-plus-Taylor solve, assembler check | 200 of 200 fixes, 0.052 mm worst | 5 mm | `make test` (unit_solver_program) |
+| fix against the float64 solve, random fields up to 1 km, 2 to 200 m height spread, 5 to 8 arrivals | 19,998 of 20,000 fixes (5,000 with five arrivals) within 5 mm, 3.37 mm worst of those, none with a status bit | 20,000 of 20,000 | `make solver-check` |
+| solver RTL against the model, engine write by engine write | 60 of 60 jobs, including former failures, near-singular five-arrival, coplanar, collinear and ring-centre cases | all | `make test` (unit_solve) |
+| binary32 operations equal to softfloatpy | 227,015 of 227,015 vectors, and every engine operation of every solve in the top-level cases | all | `make test` (unit_fpe, trace check of every top case) |
 | fix records equal to the model, bit for bit | every record of every case | all | `make test` |
-| close of a window to the first beat of its record | 20,000 cycles for every record, also in close and abort bursts | constant, at most 20,000 | `make test` (top_close_burst, top_abort_burst) |
-| frames late at 192 kS/s with eight overlapping 511-chip codes | 0 of 53,615, every ping reported | 0 | `make test-long` (top_realrate_8x511) |
-| binary32 operations equal to softfloatpy | 227,015 of 227,015 vectors | all | `make test` (unit_fpe) |
-| solve latency T_SOLVE | 2,347 cycles, constant | at most 2,400 | `make test` (unit_solver_program) |
+| close of a window (its job queued in association) to the first beat of its record, measured by the testbench at the job queue | 20,000 cycles for every record, good, failed or aborted, also in close and abort bursts | constant, at most 20,000 | `make test` (latency check of every top case) |
+| handshake of the closing frame to the first beat of the record | 20,556 cycles at 192 kS/s; 22,241 to 22,310 under input backpressure | at most 20,000 | `make test-long` (top_latency_real), `make test` |
+| solve latency T_SOLVE | 2,398 cycles, constant | at most 2,400 | `make test` (unit_solver_program) |
 | correlator, one channel-sample at 511 chips | 2,045 cycles | at most 2,048 | `make test` (unit_corr) |
 | detector, cycles per update | 16.0 | 32 | `make test` (unit_detect_full) |
-| line and branch coverage of the RTL, generated tables excluded | 99.7 % of 4,054 lines, 99.8 % of 1,822 branches | 90 % | `make coverage` |
-| mutants killed, units with their own testbenches | 13 of 13 run; 1 row proved equivalent, 1 waived, 1 does not build, 2 lines rewritten | all | `make mutants` |
+| line and branch coverage of the RTL, generated tables excluded | COVERAGE_FIGURE | 90 % | `make coverage` |
+| cover points of the checkers | COVER_FIGURE | all | `make coverage` |
+| mutants killed | MUTANT_FIGURE | all | `make mutants` |
 | frames processed once per code in index order; one arrival per detector window, closed within its bound; solver done a fixed number of cycles after start; no fix lost or duplicated under backpressure | proved unbounded by k-induction (k = 3 to 16) at 2 channels, 2 codes, 8 taps | proved | `make formal` |
-| synthesis, ASAP7 slow corner at 450 MHz | 182,941 cells, 89,314 um2; worst slack +36.1 ps by the layout estimate, -122.2 ps in the netlist | no negative slack | `make synth` |
+| synthesis, full size, ASAP7 slow corner at 450 MHz | 183,755 cells, 89,601 um2; worst slack +45.2 ps in the netlist, +265.9 ps by the layout estimate | no negative slack | `make synth` |
+| layout of each unit at full size, slow and fast corners | LAYOUT_FIGURE | every net routed, no DRC violation, no negative slack | `make pnr` |
+| routed unit netlists against the RTL | EQUIV_FIGURE | proved | `make pnr` (pnr-equivalence) |
+| synthesized netlist from unknown state | every control output known one cycle into reset and for 200 cycles after it | known | `make netlist-reset` |
 
 ## Known issues
 
-Tests that fail on a known weakness stay in the suite and are listed in
-`dv/tests/known_issues.txt`, so that they do not fail the run. Each of the
-first four fails in the reference model as it does in the block, so the limit
-lies in the algorithm as specified.
+Checks that fail on a known weakness stay in the suite. Each line of
+`dv/tests/known_issues.txt` excuses one named check of one test, and every
+other check of that test still fails the run.
 
-- Two or more beacons whose pings overlap at equal level bias each other's
-  correlation peaks through cross-correlation. Two 63-chip beacons give up to
-  5.5 us (top_two_beacons), eight 511-chip beacons at the real rate give up to
-  8.4 us (top_realrate_8x511), against the 2 us bound.
-- A 63-chip echo 10 dB stronger and 8 ms later overlaps the direct code and
-  cancels part of its peak, which then falls more than 12 dB below the echo,
-  so the echo is reported (top_multipath).
-- Carriers at multiples of 3 kHz give noise-free arrival errors of 3.0 to
-  4.7 us in the model, 3.55 us at 18 kHz in the block (top_carrier_18k). Twice
-  the carrier is then a multiple of the chip rate.
-- The bias correction table was generated for one code and one carrier. Across
-  codes and carriers the model leaves 0.15 to 1.09 us, above the 1 us share of
-  the budget in a few combinations.
-- Some geometries with exactly five arrivals give fixes metres off without a
-  status flag, or a false SINGULAR, in the assembler's accuracy check.
-- The lower edge of the association window (an arrival timed exactly G samples
-  before the anchor) cannot be reached at the top level and is covered only
-  by the association unit test.
-- top_ping_511, top_realrate_8x511 and top_commit_1km take 13 to 35 minutes
-  each in the simulator and run only under `make test-long`, outside
-  continuous integration.
-- `make synth` fails. The netlist misses the clock by 119 ps in the detector
-  (its power sums and interpolation divider) and by 122 ps in the engine (the
-  square-root and FMA alignment steps), although the layout estimate meets it
-  with 36 ps to spare. Long adder chains come out about 5 % slower in the
-  netlist than in the estimate. The ingest, DDC, correlator, association,
-  solver and register units meet it in both. Layout (`make pnr`) and the
-  equivalence check of a routed netlist are not set up.
-- Mutants in lv_ingest, lv_ddc, lv_regs and lv_solve are checked by a
-  top-level case and are not yet in continuous integration. Of these, m05
-  (LATE held under a full queue), m07 (a stale frame inside a run), m14 and m15
-  (reset right after a complete frame) and m25 (the DDC at two channels)
-  survive and need new tests. m20 in the solver is waived because the changed
-  loop counter runs the same three passes.
+- A hard-switched ping whose chip edges fall away from a carrier peak or zero
+  crossing, on a carrier that is a multiple of 3 kHz, is timed up to several
+  microseconds late (3.55 us at 18 kHz, top_carrier_18k), in the model as in
+  the block. Such a ping lies outside the input assumption. No DDC filter can
+  remove the error, because the ping's mirror image lies in band.
+- An echo 10 dB stronger and 8 ms later is reported instead of the direct
+  path with 63- and 127-chip codes (top_multipath, top_multipath_127), and
+  with a 511-chip code the direct path is reported 4.98 us late in the model
+  (top_multipath_511, `make test-long`, not yet run on the block). The echo's
+  correlation sidelobe lies on the direct peak. The 255-chip code is the
+  shortest tried that holds, and no code length guarantees it.
+- Overlapping pings of equal level bias each other through cross-correlation:
+  7.1 us with two 63-chip beacons (top_two_beacons), 11.8 us with eight
+  511-chip beacons (top_realrate_8x511), and 17.0 us with eight 63-chip
+  pings closing together, against the 15 us bound of those cases
+  (top_close_burst, top_abort_burst). The narrower DDC filter that made the
+  timing hold at every carrier raised these figures (from 5.5 and 8.4 us) and
+  the 0 dB rms error (from 1.47 to 1.76 us).
+- Measured from the handshake of the frame that closes a window, a record
+  leaves 20,556 cycles later at 192 kS/s (top_latency_real), above 20,000,
+  and 22,241 to 22,310 cycles later under input backpressure, because T_FIX
+  counts from the close in association. While the sink stalls and the job
+  queue is full, a close waits for room without bound.
+- make solver-check misses 2 of 20,000 fixes (6.9 and 5.8 mm from float64,
+  five arrivals in a 900 m field with 2 m of height spread). A third
+  compensated solve would cost about 120 cycles, past the solve budget.
+- The SINGULAR test compares each pivot with its own diagonal, so it is not
+  invariant under rotation. A 2 m field tilted by 10 to 30 degrees is flagged
+  in 1.5 to 13 % of fixes, and a nearly flat field with 2 cm of height spread
+  is never flagged. Of 300 targets placed 1 um to 1 m off the singular
+  surface of five-arrival geometry, 8 give fixes 0.6 to 5 m off, 7 of them
+  with DIVERGED and NEG_RADICAND but still VALID and one with no status bit.
+  This is wrong data, so a release needs it fixed.
+- top_diverged was built for the earlier solver and its scene no longer
+  diverges. A DIVERGED record with its Chan fix is checked bit-exact in
+  top_backpressure_stall.
+- No case resets the block while a record is leaving, and no case brings the
+  same detector back within three updates (possible only at the proof size);
+  their cover points are listed with these reasons by `make coverage`.
+- The synthesized netlist has not passed a full top-level case. top_ping_63
+  in the four-state simulator ran 4.3 of 11.2 million cycles, matching the
+  RTL's three arrivals, before it was stopped; top_regs_map passes on the
+  netlist. The netlist build in Verilator did not finish.
+- The layout covers each unit alone. The wires between units and the skew
+  between their clock trees are not timed, because the top level is not laid
+  out, and the equivalence proof of the whole top level ran out of its budget,
+  so each unit is proved inside the top level with the other units compared
+  at their ports.
+- top_sweep_255, top_ping_511_18k, top_multipath_511, top_latency_real,
+  top_realrate_8x511 and top_commit_1km take 14 to 35 minutes each and run
+  only under `make test-long`. top_ping_511 runs in `make test` and is left
+  out of `make coverage`.
 - The proofs cut parts of the datapath (the detector's CFAR decision and
   divider, the engine's outputs, the links in front of the DDC and the
-  correlator), as `formal/README.rst` lists, and prove no liveness. A cover
-  run cannot reach a solved record, an armed detector or a full fix queue.
-- The counters reflect an accepted frame about 200 to 300 cycles after its
-  handshake, and the specification gives no latency for them.
-- The close cycle of a job is taken from the design's own stamp at the job
-  queue; the testbench does not yet measure it independently.
+  correlator), as `formal/README.rst` lists, and prove no liveness. No formal
+  cover run reaches a solved record, an armed detector or a full fix queue;
+  simulation cover points count those instead.
