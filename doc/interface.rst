@@ -333,9 +333,10 @@ end's delay from the event to the close. That delay is constant only when the
 input is never held off. At the digitizers' rate, the record is offered
 20,556 cycles after its closing frame (``top_latency_real``, ``make
 test-long``). With input backpressure, the regular cases of ``make test``
-give 22,241 to 22,310 cycles from the closing frame (every top-level case
-with a record closed by a frame, from ``top_stale_wrap`` to
-``top_close_burst``) and 20,017 to 20,073 cycles from the CTRL or CODE_EN
+give 22,241 to 22,310 cycles from the closing frame with 63-chip codes (from
+``top_stale_wrap`` to ``top_close_burst``), more with longer codes (24,274 at
+127 chips in ``top_sweep_127``, 28,366 at 255 chips in ``top_multipath_255``
+and 36,548 at 511 chips in ``top_ping_511``), and 20,017 to 20,073 cycles from the CTRL or CODE_EN
 write (``top_code_disable``, ``top_run_toggle``, ``top_abort_burst``). The
 upper ends include the spacing of at least 8 cycles between closes that fall
 due together. The figures leave out records that the sink or a LATE record
