@@ -116,17 +116,17 @@ printed by `make test`.
 | binary32 operations equal to softfloatpy | 227,015 of 227,015 vectors, and every engine operation of every solve in the top-level cases | all | `make test` (unit_fpe, trace check of every top case) |
 | fix records equal to the model, bit for bit | every record of every case | all | `make test` |
 | close of a window (its job queued in association) to the first beat of its record, measured by the testbench at the job queue | 20,000 cycles for every record, good, failed or aborted, also in close and abort bursts | constant, at most 20,000 | `make test` (latency check of every top case) |
-| handshake of the closing frame to the first beat of the record | 20,556 cycles at 192 kS/s; 22,241 to 22,310 under input backpressure | at most 20,000 | `make test-long` (top_latency_real), `make test` |
+| handshake of the closing frame to the first beat of the record | 20,556 cycles at 192 kS/s with 63-chip codes; 22,241 to 36,548 under input backpressure, growing with code length | at most 20,000 | `make test-long` (top_latency_real), `make test` |
 | solve latency T_SOLVE | 2,398 cycles, constant | at most 2,400 | `make test` (unit_solver_program) |
 | correlator, one channel-sample at 511 chips | 2,045 cycles | at most 2,048 | `make test` (unit_corr) |
 | detector, cycles per update | 16.0 | 32 | `make test` (unit_detect_full) |
-| line and branch coverage of the RTL, generated tables excluded | COVERAGE_FIGURE | 90 % | `make coverage` |
-| cover points of the checkers | COVER_FIGURE | all | `make coverage` |
-| mutants killed | MUTANT_FIGURE | all | `make mutants` |
+| line and branch coverage of the RTL, generated tables excluded | 99.7 % of 4,276 lines, 99.7 % of 4,118 branches | 90 % | `make coverage` |
+| cover points of the checkers | 54 of 56 hit; 2 excluded with their reasons (see Known issues) | all | `make coverage` |
+| mutants (deliberate one-line faults, 34 rows drawn across all eight units) | 25 of 25 run killed; 3 proved equivalent by eqy, 2 waived with reasons, 1 does not build, 3 lines rewritten since the draw | all | `make mutants` |
 | frames processed once per code in index order; one arrival per detector window, closed within its bound; solver done a fixed number of cycles after start; no fix lost or duplicated under backpressure | proved unbounded by k-induction (k = 3 to 16) at 2 channels, 2 codes, 8 taps | proved | `make formal` |
 | synthesis, full size, ASAP7 slow corner at 450 MHz | 183,755 cells, 89,601 um2; worst slack +45.2 ps in the netlist, +265.9 ps by the layout estimate | no negative slack | `make synth` |
-| layout of each unit at full size, slow and fast corners | LAYOUT_FIGURE | every net routed, no DRC violation, no negative slack | `make pnr` |
-| routed unit netlists against the RTL | EQUIV_FIGURE | proved | `make pnr` (pnr-equivalence) |
+| layout of each unit at full size, slow and fast corners | all eight units: every net routed, 0 DRC violations, worst setup +135.0 ps (lv_fpe, slow corner), worst hold +5.2 ps (lv_detect, fast corner); table in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr` |
+| routed unit netlists against the RTL | 8 of 8 units proved equivalent, each inside `lv_top` with the other units compared at their ports | proved | `make pnr` (pnr-equivalence) |
 | synthesized netlist from unknown state | every control output known one cycle into reset and for 200 cycles after it | known | `make netlist-reset` |
 
 ## Known issues
@@ -155,8 +155,8 @@ other check of that test still fails the run.
   the 0 dB rms error (from 1.47 to 1.76 us).
 - Measured from the handshake of the frame that closes a window, a record
   leaves 20,556 cycles later at 192 kS/s (top_latency_real), above 20,000,
-  and 22,241 to 22,310 cycles later under input backpressure, because T_FIX
-  counts from the close in association. While the sink stalls and the job
+  and 22,241 (63 chips) to 36,548 cycles (511 chips) later under input
+  backpressure, because T_FIX counts from the close in association. While the sink stalls and the job
   queue is full, a close waits for room without bound.
 - make solver-check misses 2 of 20,000 fixes (6.9 and 5.8 mm from float64,
   five arrivals in a 900 m field with 2 m of height spread). A third
@@ -184,8 +184,9 @@ other check of that test still fails the run.
   so each unit is proved inside the top level with the other units compared
   at their ports.
 - top_sweep_255, top_ping_511_18k, top_multipath_511, top_latency_real,
-  top_realrate_8x511 and top_commit_1km take 14 to 35 minutes each and run
-  only under `make test-long`. top_ping_511 runs in `make test` and is left
+  top_realrate_8x511 and top_commit_1km take up to 35 minutes each and run
+  only under `make test-long`, so the 255-chip sweep is not part of `make
+  test`. top_ping_511 runs in `make test` and is left
   out of `make coverage`.
 - The proofs cut parts of the datapath (the detector's CFAR decision and
   divider, the engine's outputs, the links in front of the DDC and the
