@@ -159,6 +159,7 @@ offset     name                    class  reset   fields
 0x010      IRQ_STATUS              W1C    0       causes, see below
 0x014      IRQ_ENABLE              live   0       ``[5:0]`` one enable per cause
 0x018      IRQ_THRESHOLD           live   1       ``[4:0]`` released records that raise QUEUE
+0x01C      VERSION                 RO     see     ``[15:8]`` major release, 1. ``[7:0]`` minor release, 0
 0x020      NCO_FWORD               static 0       ``[31:0]`` carrier frequency word, f_c / 192,000 * 2**32
 0x024      DDC_SHIFT               static 17      ``[4:0]`` right shift of the decimating filter output
 0x028      W_DET                   static 384     ``[11:0]`` detection window beyond the code length, baseband samples

@@ -11,6 +11,7 @@
 #define LV_REG_IRQ_STATUS     0x010u
 #define LV_REG_IRQ_ENABLE     0x014u
 #define LV_REG_IRQ_THRESHOLD  0x018u
+#define LV_REG_VERSION        0x01Cu
 #define LV_REG_NCO_FWORD      0x020u
 #define LV_REG_DDC_SHIFT      0x024u
 #define LV_REG_W_DET          0x028u
@@ -37,6 +38,14 @@
 
 /* ID */
 #define LV_ID_VALUE           0x4C565444u
+
+/* VERSION */
+#define LV_VERSION_MINOR_SHIFT    0u
+#define LV_VERSION_MINOR_MASK     (0xFFu << LV_VERSION_MINOR_SHIFT)
+#define LV_VERSION_MAJOR_SHIFT    8u
+#define LV_VERSION_MAJOR_MASK     (0xFFu << LV_VERSION_MAJOR_SHIFT)
+#define LV_VERSION_MAJOR_VALUE    1u
+#define LV_VERSION_MINOR_VALUE    0u
 
 /* CTRL */
 #define LV_CTRL_RUN           (1u << 0)

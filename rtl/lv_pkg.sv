@@ -278,6 +278,9 @@ package lv_pkg;
   // Register map, byte addresses
   localparam int unsigned APB_ADDR_W = 12;
   localparam logic [31:0] BLOCK_ID = 32'h4C56_5444;
+  localparam int unsigned RELEASE_W = 8;
+  localparam logic [RELEASE_W-1:0] RELEASE_MAJOR = 8'd1;
+  localparam logic [RELEASE_W-1:0] RELEASE_MINOR = 8'd0;
 
   localparam logic [11:0] REG_ID = 12'h000;
   localparam logic [11:0] REG_CTRL = 12'h004;
@@ -286,6 +289,7 @@ package lv_pkg;
   localparam logic [11:0] REG_IRQ_STATUS = 12'h010;
   localparam logic [11:0] REG_IRQ_ENABLE = 12'h014;
   localparam logic [11:0] REG_IRQ_THRESHOLD = 12'h018;
+  localparam logic [11:0] REG_VERSION = 12'h01C;
   localparam logic [11:0] REG_NCO_FWORD = 12'h020;
   localparam logic [11:0] REG_DDC_SHIFT = 12'h024;
   localparam logic [11:0] REG_W_DET = 12'h028;

@@ -51,6 +51,10 @@ module lv_regs
   localparam int unsigned STATUS_RECORDS_LSB = 8;
   localparam int unsigned STATUS_EPOCH_LSB = 16;
 
+  // VERSION fields
+  localparam int unsigned VERSION_MINOR_LSB = 0;
+  localparam int unsigned VERSION_MAJOR_LSB = 8;
+
   // CTRL fields
   localparam int unsigned CTRL_RUN = 0;
   localparam int unsigned CTRL_COMMIT = 1;
@@ -66,6 +70,7 @@ module lv_regs
     SEL_IRQ_STATUS,
     SEL_IRQ_ENABLE,
     SEL_IRQ_THRESHOLD,
+    SEL_VERSION,
     SEL_NCO_FWORD,
     SEL_DDC_SHIFT,
     SEL_W_DET,
@@ -187,6 +192,7 @@ module lv_regs
         REG_IRQ_STATUS: sel = SEL_IRQ_STATUS;
         REG_IRQ_ENABLE: sel = SEL_IRQ_ENABLE;
         REG_IRQ_THRESHOLD: sel = SEL_IRQ_THRESHOLD;
+        REG_VERSION: sel = SEL_VERSION;
         REG_NCO_FWORD: sel = SEL_NCO_FWORD;
         REG_DDC_SHIFT: sel = SEL_DDC_SHIFT;
         REG_W_DET: sel = SEL_W_DET;
@@ -224,7 +230,7 @@ module lv_regs
     read_only = 1'b0;
     is_static = 1'b0;
     case (sel)
-      SEL_ID, SEL_STATUS, SEL_COUNTER: read_only = 1'b1;
+      SEL_ID, SEL_VERSION, SEL_STATUS, SEL_COUNTER: read_only = 1'b1;
       SEL_NCO_FWORD, SEL_DDC_SHIFT, SEL_W_DET, SEL_HOLDOFF: is_static = 1'b1;
       SEL_CODE_LEN, SEL_CABLE_DELAY, SEL_CODE_CHIPS: is_static = 1'b1;
       default: ;
@@ -250,6 +256,10 @@ module lv_regs
       SEL_IRQ_STATUS: read_data = WORD_W'(irq_status);
       SEL_IRQ_ENABLE: read_data = WORD_W'(irq_enable);
       SEL_IRQ_THRESHOLD: read_data = WORD_W'(irq_threshold);
+      SEL_VERSION: begin
+        read_data[VERSION_MINOR_LSB+:RELEASE_W] = RELEASE_MINOR;
+        read_data[VERSION_MAJOR_LSB+:RELEASE_W] = RELEASE_MAJOR;
+      end
       SEL_NCO_FWORD: read_data = nco_fword;
       SEL_DDC_SHIFT: read_data = WORD_W'(ddc_shift);
       SEL_W_DET: read_data = WORD_W'(w_det);

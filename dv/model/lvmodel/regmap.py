@@ -13,6 +13,12 @@ READ_ONLY = "ro"
 
 REG_IRQ_ENABLE = 0x014
 REG_IRQ_THRESHOLD = 0x018
+REG_VERSION = 0x01C
+
+# Release 1.0, major in [15:8] and minor in [7:0]
+RELEASE_MAJOR = 1
+RELEASE_MINOR = 0
+VERSION = RELEASE_MAJOR << 8 | RELEASE_MINOR
 
 IRQ_QUEUE = 1 << 0
 IRQ_ALL = 0x3F
@@ -53,6 +59,7 @@ def register_table():
         Register("IRQ_STATUS", cases.REG_IRQ_STATUS, "w1c", 0, IRQ_ALL),
         Register("IRQ_ENABLE", REG_IRQ_ENABLE, LIVE, 0, IRQ_ALL),
         Register("IRQ_THRESHOLD", REG_IRQ_THRESHOLD, LIVE, 1, 0x1F),
+        Register("VERSION", REG_VERSION, READ_ONLY, VERSION, FULL),
         Register("NCO_FWORD", cases.REG_NCO_FWORD, STATIC, 0, FULL),
         Register("DDC_SHIFT", cases.REG_DDC_SHIFT, STATIC, 17, 0x1F),
         Register("W_DET", cases.REG_W_DET, STATIC, 384, 0xFFF),
@@ -82,7 +89,7 @@ def register_table():
 def unmapped_addresses(table):
     # Holes between registers, the first word past each array, the top word, and unaligned offsets
     mapped = {entry.address for entry in table}
-    holes = [0x01C, 0x03C, 0x0E8, 0x0FC, 0x124, 0x200, 0x3FC, 0x600, 0x800, 0xFFC]
+    holes = [0x03C, 0x0E8, 0x0FC, 0x124, 0x200, 0x3FC, 0x600, 0x800, 0xFFC]
     holes = [address for address in holes if address not in mapped]
     unaligned = [0x001, 0x002, 0x003, 0x005, 0x00A, 0x013, 0x021, 0x082, 0x0E7, 0x101, 0x402, 0x5FF]
     return holes + unaligned
@@ -210,7 +217,7 @@ def map_script(frames_running, frames_stopped):
     # Raise SLVERR by refused accesses and clear it by writing 1
     put(by_name["IRQ_THRESHOLD"], 1)
     script.read(cases.REG_IRQ_STATUS, 0)
-    script.refused_read(0x01C)
+    script.refused_read(0x03C)
     script.read(cases.REG_IRQ_STATUS, cases.IRQ_SLVERR)
     script.irq(0)
     put(by_name["IRQ_ENABLE"], cases.IRQ_SLVERR)
