@@ -41,8 +41,10 @@ module lv_detect_checker #(
   logic take;
   logic send;
   logic backpressure;
+  logic [DET_W-1:0] take_det;
 
   assign take = corr_valid && corr_ready;
+  assign take_det = DET_W'(int'(corr_data.code) * N_CH + int'(corr_data.ch));
   assign send = msgs_valid && msgs_ready;
   assign backpressure = msgs_valid && !msgs_ready;
 
@@ -217,16 +219,23 @@ module lv_detect_checker #(
   c_backpressure_stall :
   cover property (@(posedge clk) disable iff (!rst_n) corr_valid && !corr_ready && backpressure);
 
+  // Find the offered detector in stages 0 to 2, whose updates are not yet written back.
+  // Every channel-sample carries each code in turn, so consecutive beats never share a detector
+  // and a recurrence meets its earlier update in stage 1 or 2.
+  logic recur;
+
+  always_comb begin
+    recur = 1'b0;
+    for (int stage = 0; stage < STAGES - 1; stage++) begin
+      if (stage_valid[stage] && stage_det[stage] == take_det) recur = 1'b1;
+    end
+  end
+
   c_recur_stall :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      corr_valid && (stage_valid[0] && stage_det[0] == DET_W'(int'(corr_data.code) * N_CH
-      + int'(corr_data.ch))));
+  cover property (@(posedge clk) disable iff (!rst_n) corr_valid && recur);
 
   // Track which detectors have a window open
   logic [N_DET-1:0] in_window;
-  logic [DET_W-1:0] take_det;
-
-  assign take_det = DET_W'(int'(corr_data.code) * N_CH + int'(corr_data.ch));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -491,6 +491,23 @@ def case_recur(case):
     case.frames(8 * (ARM + 40))
 
 
+def case_recur_cut(case):
+    # End the run on channel 0 with both its windows open, then let channel 0 follow itself across
+    # 7-frame gaps with its beats back to back. At the proof size each detector comes back two
+    # updates later, while its last update is still in the pipeline, and cuts its window once.
+    case.setup()
+    case.at(0, 0, ARM + 2, [300000, 600000, 100000])
+    case.at(1, 0, ARM + 2, [300000, 400000, 700000, 100000])
+    case.frames(8 * (ARM + 8) + 1)
+    for _ in range(6):
+        case.gap(7)
+        case.frames(1)
+
+    # Open a window in the run after the gaps
+    case.at(0, 0, ARM + 2, [600000, 100000])
+    case.frames(8 * (ARM + 40))
+
+
 def case_backpressure(case):
     case.setup(holdoff=0, w_det=4)
     for code in range(case.n_codes):
@@ -559,6 +576,7 @@ CASES = [
     ("cut", case_cut, 0, 100),
     ("held_marker", case_held_marker, 0, 100),
     ("recur", case_recur, 0, 100),
+    ("recur_cut", case_recur_cut, 0, 100),
     ("backpressure", case_backpressure, 80, 60),
     ("reset", case_reset, 20, 90),
     ("random", case_random, 30, 70),
