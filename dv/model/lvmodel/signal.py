@@ -216,6 +216,11 @@ def shaped_wave(chips, carrier_hz, phase, times, delay, gain=1.0, shaper=None):
     return out
 
 
+def echo_phase(echo):
+    # An echo is the ping delayed and scaled, with its carrier turned by phase_deg at the reflection
+    return math.radians(float(echo.get("phase_deg", 0.0)))
+
+
 class Ping:
     def __init__(self, code, chips, emit, target, amplitude, phase, echo=None):
         self.code = code
@@ -331,10 +336,10 @@ class Scene:
             out[position] = base + delta
         return out
 
-    def ping_wave(self, ping, times, delay, gain):
+    def ping_wave(self, ping, times, delay, gain, turn=0.0):
         if self.waveform == "shaped":
-            return shaped_wave(ping.chips, self.carrier_hz, ping.phase, times, delay, gain)
-        return switched_wave(ping.chips, self.carrier_hz, ping.phase, times, delay, gain)
+            return shaped_wave(ping.chips, self.carrier_hz, ping.phase + turn, times, delay, gain)
+        return switched_wave(ping.chips, self.carrier_hz, ping.phase + turn, times, delay, gain)
 
     def synthesize(self):
         indices = self.frame_indices()
@@ -348,7 +353,7 @@ class Scene:
                 if ping.echo:
                     echo_delay = delay + float(ping.echo["delay_ms"]) * 1e-3 * SAMPLE_RATE
                     echo_gain = ping.amplitude * 10.0 ** (float(ping.echo["gain_db"]) / 20.0)
-                    wave[:, ch] += self.ping_wave(ping, times, echo_delay, echo_gain)
+                    wave[:, ch] += self.ping_wave(ping, times, echo_delay, echo_gain, echo_phase(ping.echo))
         if self.noise_rms > 0.0:
             wave += self.rng.normal(0.0, self.noise_rms, size=wave.shape)
         limit = (1 << (SAMPLE_BITS - 1)) - 1
