@@ -142,6 +142,11 @@ unit-corr:
 bias-study:
 	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.bias --study 64
 
+# Float64 study of first-path selection under a stronger echo
+.PHONY: multipath-study
+multipath-study:
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.multipath --phases 16 --delays 9 --jobs $(JOBS)
+
 # Generated tables match their generators
 .PHONY: check-tables
 check-tables:

@@ -62,19 +62,20 @@ microseconds late, because its mirror image lies in band.
 ## Using the repository
 
 ```
-make lint           # Verilator -Wall and slang at full and proof size
-make elab           # synthesis read of the whole design: latches, loops, drivers
-make test           # unit testbenches and top-level cases against the model
-make formal         # SymbiYosys proofs at the proof parameters
-make coverage       # the same tests with line, branch and cover-point coverage
-make mutants        # planted faults in every unit against their named tests
-make test-long      # top-level cases that take tens of minutes
-make solver-check   # 20,000 random fixes through the solver's operation list
-make bias-study     # float64 study of the peak bias, the carrier and the filter
-make synth          # synthesis and timing at the ASAP7 slow corner
-make pnr            # layout of every unit, sign-off checks and equivalence
-make netlist-reset  # the synthesized netlist from unknown state through reset
-make netlist-test   # one top-level case on the synthesized netlist
+make lint            # Verilator -Wall and slang at full and proof size
+make elab            # synthesis read of the whole design: latches, loops, drivers
+make test            # unit testbenches and top-level cases against the model
+make formal          # SymbiYosys proofs at the proof parameters
+make coverage        # the same tests with line, branch and cover-point coverage
+make mutants         # planted faults in every unit against their named tests
+make test-long       # top-level cases that take tens of minutes
+make solver-check    # 20,000 random fixes through the solver's operation list
+make bias-study      # float64 study of the peak bias, the carrier and the filter
+make multipath-study # float64 study of first-path selection under a stronger echo
+make synth           # synthesis and timing at the ASAP7 slow corner
+make pnr             # layout of every unit, sign-off checks and equivalence
+make netlist-reset   # the synthesized netlist from unknown state through reset
+make netlist-test    # one top-level case on the synthesized netlist
 ```
 
 `bash .ci/run` installs the Python packages it needs and runs lint, elab,
