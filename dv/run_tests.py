@@ -52,6 +52,7 @@ TOP_CASES = [
     "carrier_32k",
     "carrier_18k",
     "multipath",
+    "multipath_direct",
     "two_beacons",
     "full_scale",
     "regs_map",
