@@ -91,7 +91,8 @@ class FloatDetector:
     def arrival(self, cut):
         if not self.candidates:
             return None
-        return {"code": self.code, "ch": self.ch, "time": self.candidates[0][1], "cut": cut}
+        return {"code": self.code, "ch": self.ch, "time": self.candidates[0][1], "cut": cut,
+                "level": self.candidates[0][0] / self.candidates[-1][0]}
 
     def offer(self, value, time):
         if not self.candidates:

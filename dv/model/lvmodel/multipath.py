@@ -25,8 +25,9 @@ def echo_definition(name, offset, phase_deg):
     return definition
 
 
-def time_ping(task, levels=None):
-    """First arrival of every channel against the direct path, as (channel, error in us, path)."""
+def time_ping(task):
+    """First arrival of every channel against the direct path, as (channel, error in us, path, level of the
+    reported peak in dB below the highest of its window)."""
     name, offset, phase_deg = task
     definition = echo_definition(name, offset, phase_deg)
     scene = signal.Scene(definition)
@@ -39,14 +40,7 @@ def time_ping(task, levels=None):
     # Keep the earliest arrival of each channel, which association would take
     first = {}
     for arrival in front.arrivals():
-        first.setdefault(arrival["ch"], arrival["time"])
-
-    # Give the candidates left in each detector in dB below its highest, on request
-    if levels is not None:
-        for ch in range(scene.channels):
-            candidates = front.detectors[0][ch].candidates
-            highest = max(value for value, _ in candidates)
-            levels[ch] = [10.0 * np.log10(value / highest) for value, _ in candidates]
+        first.setdefault(arrival["ch"], arrival)
 
     # Call an arrival direct or echo by the nearer of the two paths
     truth = scene.truth()[0]["arrival"]
@@ -54,11 +48,11 @@ def time_ping(task, levels=None):
     rows = []
     for ch in range(scene.channels):
         if ch not in first:
-            rows.append((ch, None, "none"))
+            rows.append((ch, None, "none", None))
             continue
-        error = first[ch] - truth[ch]
+        error = first[ch]["time"] - truth[ch]
         path = "direct" if abs(error) < lag / 2 else "echo" if abs(error - lag) < lag / 2 else "other"
-        rows.append((ch, error / signal.SAMPLE_RATE * 1e6, path))
+        rows.append((ch, error / signal.SAMPLE_RATE * 1e6, path, 10.0 * np.log10(first[ch]["level"])))
     return rows
 
 
@@ -78,10 +72,12 @@ def study(phases, delays, jobs, lengths):
             task = futures[future]
             rows = future.result()
             results[task] = rows
-            direct = [abs(error) for _, error, path in rows if path == "direct"]
+            direct = [abs(error) for _, error, path, _ in rows if path == "direct"]
             worst = f", worst {max(direct):.3f} us" if direct else ""
+            lowest = min(level for _, _, _, level in rows if level is not None)
             print(f"[{done}/{len(tasks)}] {task[0]}, echo {task[1]:+g} samples, phase {task[2]:5.1f} deg: "
-                  f"direct on {len(direct)} of {len(rows)} channels{worst}", flush=True)
+                  f"direct on {len(direct)} of {len(rows)} channels{worst}, reported peak down to "
+                  f"{abs(lowest):.1f} dB below the highest", flush=True)
 
     # Map the direct-path channel count over phase and delay
     table = []
@@ -89,16 +85,16 @@ def study(phases, delays, jobs, lengths):
         print(f"{length} chips ({name}), channels of 8 reporting the direct path, phase down, delay across")
         print("phase deg " + " ".join(f"{o:+5g}" for o in offsets))
         for angle in angles:
-            counts = [sum(path == "direct" for _, _, path in results[(name, float(o), angle)]) for o in offsets]
+            counts = [sum(path == "direct" for _, _, path, _ in results[(name, float(o), angle)]) for o in offsets]
             print(f"{angle:9.1f} " + " ".join(f"{c:5d}" for c in counts))
         rows = [row for o in offsets for angle in angles for row in results[(name, float(o), angle)]]
         pings = len(offsets) * len(angles)
-        pings_direct = sum(all(path == "direct" for _, _, path in results[(name, float(o), angle)])
+        pings_direct = sum(all(path == "direct" for _, _, path, _ in results[(name, float(o), angle)])
                            for o in offsets for angle in angles)
-        direct = [abs(error) for _, error, path in rows if path == "direct"]
+        direct = [abs(error) for _, error, path, _ in rows if path == "direct"]
         within = sum(error <= ARRIVAL_BOUND_US for error in direct)
-        echo = sum(path == "echo" for _, _, path in rows)
-        other = sum(path in ("none", "other") for _, _, path in rows)
+        echo = sum(path == "echo" for _, _, path, _ in rows)
+        other = sum(path in ("none", "other") for _, _, path, _ in rows)
         table.append((length, pings, len(rows), len(direct), pings_direct, max(direct, default=float("nan")),
                       within, echo, other))
 
@@ -124,11 +120,9 @@ def main(argv=None):
                         help="time one ping: case name, echo offset in input samples, echo phase in degrees")
     args = parser.parse_args(argv)
     if args.one:
-        levels = {}
-        for ch, error, path in time_ping((args.one[0], float(args.one[1]), float(args.one[2])), levels):
-            text = "no arrival" if error is None else f"{error:+.3f} us"
-            candidates = ", ".join(f"{level:.1f}" for level in levels[ch])
-            print(f"channel {ch}: {path}, {text}, last window's candidates at {candidates} dB")
+        for ch, error, path, level in time_ping((args.one[0], float(args.one[1]), float(args.one[2]))):
+            text = "no arrival" if error is None else f"{error:+.3f} us, peak {abs(level):.1f} dB below the highest"
+            print(f"channel {ch}: {path}, {text}")
         return 0
     return study(args.phases, args.delays, args.jobs, args.lengths)
 
