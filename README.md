@@ -109,6 +109,9 @@ printed by `make test`.
 | hard-switched 63-chip pings over 64 delays at 21.5 kHz | 0.671 us | 2 us | `make test` (top_sweep_63) |
 | rms arrival error at 0 dB per-sample SNR, 24 pings, against the float64 front end | 1.763 us against 1.760 us, ratio 1.002 | ratio 1.25 | `make test` (top_snr_0db) |
 | echo 10 dB stronger and 8 ms later, 255-chip code | direct path reported, 0.034 us | direct path | `make test` (top_multipath_255) |
+| echo 10 dB stronger and 8 ms later, 511-chip code | direct path reported, 4.978 us (known issue) | direct path, 2 us | `make test-long` (top_multipath_511) |
+| echo 10 dB stronger and 8 ms later, 63-chip code, echo carrier turned by 90 degrees (a phase picked from `make multipath-study`) | direct path reported, 0.247 us | direct path, 2 us | `make test` (top_multipath_direct) |
+| echo 10 dB stronger, 8 ms plus or minus half a chip, 16 echo phases, 144 pings of eight channels per code length, float64 front end | direct path on 78.0, 66.0, 100 and 100 % of arrivals at 63, 127, 255 and 511 chips; worst direct-path error 8.91, 29.73, 5.54 and 18.41 us | direct path, 2 us | `make multipath-study` |
 | two overlapping 63-chip beacons | 7.1 us worst, every ping reported once | 2 us (timing use case) | `make test` (top_two_beacons) |
 | eight overlapping 511-chip beacons at 192 kS/s | 11.8 us worst, every ping reported, no frame late | 2 us (timing use case), no frame late | `make test-long` (top_realrate_8x511) |
 | fix against the float64 Chan-plus-Taylor solve, assembler check | 200 of 200 fixes, 0.052 mm worst | 5 mm | `make test` (unit_solver_program) |
@@ -141,12 +144,20 @@ other check of that test still fails the run.
   microseconds late (3.55 us at 18 kHz, top_carrier_18k), in the model as in
   the block. Such a ping lies outside the input assumption. No DDC filter can
   remove the error, because the ping's mirror image lies in band.
-- An echo 10 dB stronger and 8 ms later is reported instead of the direct
-  path with 63- and 127-chip codes (top_multipath, top_multipath_127), and
-  with a 511-chip code the direct path is reported 4.98 us late in the model
-  (top_multipath_511, `make test-long`, not yet run on the block). The echo's
-  correlation sidelobe lies on the direct peak. The 255-chip code is the
-  shortest tried that holds, and no code length guarantees it.
+- An echo 10 dB stronger and 8 ms later is reported instead of the direct path
+  with 63- and 127-chip codes (top_multipath, top_multipath_127), and with a
+  511-chip code the direct path is reported 4.978 us late by the block,
+  bit-exact with the model (top_multipath_511, `make test-long`). The echo's
+  correlation sidelobe lies on the direct peak. With the echo's carrier turned
+  by 90 degrees, a phase picked for the purpose, the 63-chip direct path is
+  reported within 0.247 us (top_multipath_direct). Over 16 echo phases and
+  lags within half a chip of 8 ms, no code length meets the target in the
+  float64 model (`make multipath-study`). The echo is reported in 22 % of the
+  63-chip and 34 % of the 127-chip arrivals, and a direct path, where
+  reported, is off by up to 8.9, 29.7, 5.5 and 18.4 us at 63, 127, 255 and 511
+  chips. top_multipath_255 passes only because its echo lies exactly 48 chips
+  behind. These misses are the float64 model's own, so the first-path
+  algorithm is at fault, not the target.
 - Overlapping pings of equal level bias each other through cross-correlation:
   7.1 us with two 63-chip beacons (top_two_beacons), 11.8 us with eight
   511-chip beacons (top_realrate_8x511), and 17.0 us with eight 63-chip
