@@ -31,8 +31,6 @@ MODULE = re.compile(r"^\s*module\s+(\w+)")
 COVER_EXCLUDED = {
     "c_recur_stall": "the same detector can follow itself within three updates only at the proof size, "
                      "after a gap of a multiple of N_CH frames, and no case drives that",
-    "c_reset_mid_record": "no case resets the block while a record is leaving, because the model and "
-                          "the checker compare whole records",
 }
 
 

@@ -44,6 +44,7 @@ TOP_CASES = [
     "commit_overlap",
     "reset_mid",
     "reset_in_flight",
+    "reset_record",
     "snr_0db",
     "gap_near",
     "gap_far",

@@ -42,6 +42,9 @@ module lv_tb;
   int unsigned late_frames;
   int unsigned apb_errors;
   int unsigned records;
+  int unsigned beats_taken;
+  int unsigned beat_limit;
+  int unsigned record_cuts;
   int unsigned mismatches;
   int unsigned longest_input_stall;
   int unsigned resets;
@@ -55,6 +58,7 @@ module lv_tb;
   string case_dir;
   int unsigned frame_count;
   int unsigned record_count;
+  int unsigned cut_count;
   int unsigned drain_cycles;
   int unsigned ready_percent;
   int unsigned seed;
@@ -122,9 +126,11 @@ module lv_tb;
       .frames_accepted(frames_accepted),
       .frames_total(frame_count),
       .records(records),
+      .beats(beats_taken),
       .drained(drained),
       .errors(apb_errors),
       .frame_limit(frame_limit),
+      .beat_limit(beat_limit),
       .hold_reset(hold_reset),
       .resets(resets),
       .done(apb_done)
@@ -140,7 +146,10 @@ module lv_tb;
       .tlast(m_axis_tlast),
       .cycle(cycle),
       .tb_cycle(tb_cycle),
+      .beat_limit(beat_limit),
       .records(records),
+      .taken(beats_taken),
+      .cuts(record_cuts),
       .mismatches(mismatches)
   );
 
@@ -197,6 +206,15 @@ module lv_tb;
     stall_cycles += length;
   endtask
 
+  // Read one point at which a reset cuts a record, as the beats taken in all
+  task automatic read_cut(input string line);
+    string key;
+    int unsigned beats;
+    if ($sscanf(line, "%s %d", key, beats) != 2) $fatal(1, "tb: malformed '%s'", line);
+    u_sink.add_cut(beats);
+    cut_count++;
+  endtask
+
   // Read case settings
   task automatic read_case();
     int fd;
@@ -205,6 +223,7 @@ module lv_tb;
     string line;
     frame_count = 0;
     record_count = 0;
+    cut_count = 0;
     drain_cycles = 30000;
     ready_percent = 100;
     seed = 1;
@@ -224,6 +243,7 @@ module lv_tb;
         "seed": seed = value.atoi();
         "pacing": real_pacing = value == "real";
         "sink_stall": read_stall(line);
+        "reset_cut": read_cut(line);
         default: ;
       endcase
     end
@@ -279,6 +299,7 @@ module lv_tb;
     $fdisplay(fd_sim, "cycles %0d", tb_cycle);
     $fdisplay(fd_sim, "frames_sent %0d", frames_accepted);
     $fdisplay(fd_sim, "records %0d", records);
+    $fdisplay(fd_sim, "record_cuts %0d", record_cuts);
     $fdisplay(fd_sim, "late_frames %0d", late_frames);
     $fdisplay(fd_sim, "apb_errors %0d", apb_errors);
     $fdisplay(fd_sim, "mismatches %0d", mismatches);
@@ -291,9 +312,11 @@ module lv_tb;
     u_monitor.close_log();
     $fclose(fd_sim);
 
-    $display("tb: %0d cycles, %0d frames, %0d of %0d records, %0d mismatches, %0d apb errors",
-             tb_cycle, frames_accepted, records, record_count, mismatches, apb_errors);
-    if (mismatches != 0 || apb_errors != 0 || records != record_count || reset_violations != 0
+    $display("tb: %0d cycles, %0d frames, %0d of %0d records, %0d of %0d cut, %0d mismatches, %0d apb errors",
+             tb_cycle, frames_accepted, records, record_count, record_cuts, cut_count, mismatches,
+             apb_errors);
+    if (mismatches != 0 || apb_errors != 0 || records != record_count || record_cuts != cut_count
+        || reset_violations != 0
         || (real_pacing && late_frames != 0)) begin
       $fatal(1, "tb: FAIL");
     end

@@ -19,9 +19,11 @@ module lv_tb_apb (
     input int unsigned frames_accepted,
     input int unsigned frames_total,
     input int unsigned records,
+    input int unsigned beats,
     input logic drained,
     output int unsigned errors,
     output int unsigned frame_limit,
+    output int unsigned beat_limit,
     output logic hold_reset,
     output int unsigned resets,
     output logic done
@@ -37,7 +39,8 @@ module lv_tb_apb (
     ACCESS_STROBE,
     ACCESS_WRITE_ERROR,
     ACCESS_READ_ERROR,
-    ACCESS_IRQ
+    ACCESS_IRQ,
+    ACCESS_RESET_BEATS
   } access_kind_e;
 
   typedef struct {
@@ -49,12 +52,14 @@ module lv_tb_apb (
     logic [3:0]   strobe;
     int unsigned  count;
     int unsigned  extra_frames;
+    int unsigned  beats;
   } access_t;
 
   localparam logic [11:0] CTRL_ADDR = 12'h004;
   localparam int unsigned COMMIT_BIT = 1;
 
   access_t script[$];
+  int unsigned beat_limits[$];
   int unsigned position;
   longint unsigned waiting_cycles;
   longint unsigned block_cycle;
@@ -76,6 +81,7 @@ module lv_tb_apb (
     logic [3:0] strobe;
     int unsigned count;
     int unsigned extra;
+    int unsigned beats;
     access_t access;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "apb: cannot open %s", path);
@@ -96,6 +102,7 @@ module lv_tb_apb (
       access.strobe = 4'hF;
       access.count = 0;
       access.extra_frames = 0;
+      access.beats = 0;
       if (kind == "W") begin
         if ($sscanf(line, "%d %s %h %h", after, kind, addr, data) != 4)
           $fatal(1, "apb: malformed write '%s'", line);
@@ -149,6 +156,16 @@ module lv_tb_apb (
         access.count = count;
         access.extra_frames = extra;
         waiting_cycles += count;
+      end else if (kind == "B") begin
+        extra = 0;
+        if ($sscanf(line, "%d %s %d %d", after, kind, beats, count) != 4 || count == 0 || beats == 0)
+          $fatal(1, "apb: malformed reset on beats '%s'", line);
+        void'($sscanf(line, "%d %s %d %d %d", after, kind, beats, count, extra));
+        access.kind = ACCESS_RESET_BEATS;
+        access.beats = beats;
+        access.count = count;
+        access.extra_frames = extra;
+        waiting_cycles += count;
       end else if (kind == "I") begin
         if ($sscanf(line, "%d %s %d", after, kind, count) != 3)
           $fatal(1, "apb: malformed idle '%s'", line);
@@ -166,6 +183,14 @@ module lv_tb_apb (
       script.push_back(access);
     end
     $fclose(fd);
+
+    // Let the sink take beats up to the next reset that waits for them, and none after
+    beat_limits = {};
+    beats = '1;
+    for (int line = script.size() - 1; line >= 0; line--) begin
+      if (script[line].kind == ACCESS_RESET_BEATS) beats = script[line].beats;
+      beat_limits.push_front(beats);
+    end
     $display("apb: %0d accesses from %s", script.size(), path);
   endtask
 
@@ -193,6 +218,8 @@ module lv_tb_apb (
       if (release_limit > frame_limit) frame_limit = release_limit;
     end
   end
+
+  assign beat_limit = (position < script.size()) ? beat_limits[position] : '1;
 
   // Accesses due after the last frame wait until the block has drained
   function automatic bit due(input int unsigned line);
@@ -246,13 +273,15 @@ module lv_tb_apb (
               $fflush();
             end
             unique case (script[position].kind)
-              ACCESS_RESET: begin
-                $display("apb: reset for %0d cycles after %0d frames", script[position].count,
-                         frames_accepted);
-                hold_reset <= 1'b1;
-                countdown <= script[position].count;
-                resets <= resets + 1;
-                phase <= PHASE_RESET;
+              ACCESS_RESET, ACCESS_RESET_BEATS: begin
+                if (script[position].kind == ACCESS_RESET || beats >= script[position].beats) begin
+                  $display("apb: reset for %0d cycles after %0d frames and %0d record beats",
+                           script[position].count, frames_accepted, beats);
+                  hold_reset <= 1'b1;
+                  countdown <= script[position].count;
+                  resets <= resets + 1;
+                  phase <= PHASE_RESET;
+                end
               end
               ACCESS_IDLE, ACCESS_RECORDS: begin
                 countdown <= script[position].count;

@@ -198,6 +198,22 @@ def main(argv=None):
         return 1
     beats = record.BEATS
 
+    # Set aside the records that a reset cut, and compare the beats taken of each with the model
+    cuts = model.get("cuts", [])
+    if cuts:
+        print("records cut by a reset", flush=True)
+        expected, expected_parts, _ = record.split_cuts(expected, cuts)
+        received, received_parts, _ = record.split_cuts(received, cuts)
+        for cut in cuts:
+            number = int(cut["record"])
+            want = expected_parts.get(number, [])
+            got = received_parts.get(number, [])
+            tally.check(len(want) == int(cut["beats"]) and got == want,
+                        f"record {number} cut after {len(got)} beats, {cut['beats']} expected, "
+                        f"{'equal to' if got == want else 'different from'} the model")
+        seen_cuts = sim.get("record_cuts", [0])[0]
+        tally.check(seen_cuts == len(cuts), f"testbench saw {seen_cuts} records cut by a reset, {len(cuts)} expected")
+
     # Check the testbench summary
     print("testbench summary", flush=True)
     reported = sim["records"][0]

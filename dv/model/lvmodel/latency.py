@@ -10,9 +10,6 @@ T_FIX = 20000
 LATE_BIT = 8
 
 
-def read_records(path):
-    beats = record.read_beats(path) if path.exists() else []
-    return [record.unpack(beats[n:n + record.BEATS]) for n in range(0, len(beats) - record.BEATS + 1, record.BEATS)]
 
 
 class Timing:
@@ -109,7 +106,7 @@ class Latency:
         for number in range(self.count):
             if self.previous[number] is None:
                 catching_up = False
-            late = number < len(entries) and entries[number]["status"] >> LATE_BIT & 1
+            late = number < len(entries) and entries[number] and entries[number]["status"] >> LATE_BIT & 1
             catching_up = bool(late or (catching_up and self.offers[number] > self.due(number)))
             self.held.append(catching_up)
 
@@ -122,7 +119,7 @@ class Latency:
         return not self.held[number] and (previous is None or previous < self.due(number))
 
 
-def load(tally, folder, sim, kind):
+def load(tally, folder, model, sim, kind):
     paths = [folder / "timing.txt", folder / "jobs.json"]
     if not tally.check(all(path.exists() for path in paths), "timing.txt and jobs.json are present", kind=kind):
         return None
@@ -132,7 +129,7 @@ def load(tally, folder, sim, kind):
     except (OSError, ValueError) as error:
         tally.check(False, f"latency input unreadable: {error}", kind=kind)
         return None
-    return Latency(timing, jobs, sim, read_records(folder / "records.hex"))
+    return Latency(timing, jobs, sim, record.read_offered(folder / "records.hex", model.get("cuts")))
 
 
 def check_queue(tally, state):
@@ -172,7 +169,7 @@ def check_queue(tally, state):
 def check(tally, folder, model, sim):
     """Checks that each record is offered exactly T_FIX cycles after association queued its job."""
     print("latency from the job queued to the first beat", flush=True)
-    state = load(tally, folder, sim, "latency")
+    state = load(tally, folder, model, sim, "latency")
     if state is None:
         return
     check_queue(tally, state)

@@ -106,3 +106,39 @@ def write_beats(path, records):
         for beats in records:
             for beat in beats:
                 handle.write(f"{beat:016x}\n")
+
+
+def split_cuts(beats, cuts):
+    # Set apart the records that a reset cut, each given by its number among the records offered and
+    # the beats taken before the reset. The order lists each record's place among the whole ones, or None.
+    taken = {int(cut["record"]): int(cut["beats"]) for cut in cuts or []}
+    whole = []
+    parts = {}
+    order = []
+    position = 0
+    number = 0
+    while position < len(beats):
+        if number in taken:
+            parts[number] = beats[position:position + taken[number]]
+            position += taken[number]
+            order.append(None)
+        else:
+            order.append(len(whole) // BEATS)
+            whole.extend(beats[position:position + BEATS])
+            position += BEATS
+        number += 1
+    return whole, parts, order
+
+
+def read_offered(path, cuts):
+    # Decode every record offered, with None for one cut by a reset
+    beats = read_beats(path) if pathlib.Path(path).exists() else []
+    whole, _, order = split_cuts(beats, cuts)
+    out = []
+    for entry in order:
+        start = None if entry is None else entry * BEATS
+        if start is None or start + BEATS > len(whole):
+            out.append(None)
+        else:
+            out.append(unpack(whole[start:start + BEATS]))
+    return out

@@ -374,6 +374,7 @@ def apb_script(timeline, config, scene, frames):
             read(after, cases.REG_COUNTERS + 4 * slot, value)
 
     records_before = 0
+    beats_before = 0
     deferred = []
     for segment in timeline.segments:
         start = segment.first
@@ -429,9 +430,26 @@ def apb_script(timeline, config, scene, frames):
                     lines.extend(polled)
                 else:
                     deferred.extend(polled)
-        records_before += len(segment.records)
         if segment.number + 1 < len(timeline.segments):
             reset = timeline.resets[segment.number]
+            cut = cut_beats(reset)
+            if cut:
+                # Let every record but the last leave, then reset once the sink has taken part of the last
+                if not segment.records:
+                    raise ValueError(f"the reset at frame {segment.end} cuts a record, but its segment gives none")
+                # The last record may be finished up to T_FIX after the whole ones have left, and the
+                # counters must include it
+                whole = len(segment.records) - 1
+                lines.append(f"{segment.end} D {records_before + whole}")
+                lines.append(f"{segment.end} I {T_FIX + DRAIN_WAIT_CYCLES}")
+                counters(segment.end, segment)
+                beats_before += whole * record.BEATS + cut
+                records_before += whole
+                lines.append(f"{segment.end} B {beats_before} {int(reset['reset'])} "
+                             f"{int(reset.get('offer_frames', 0))}")
+                continue
+            records_before += len(segment.records)
+            beats_before += len(segment.records) * record.BEATS
             if reset.get("drain", True):
                 # Let every record of the segment leave before the reset
                 lines.append(f"{segment.end} D {records_before}")
@@ -462,6 +480,14 @@ def apb_script(timeline, config, scene, frames):
             raise ValueError(f"{len(problems)} problems in the interrupt checks")
         lines = regmap.merge_lines(lines, extra)
     return lines
+
+
+def cut_beats(reset):
+    # Beats of the segment's last record that the sink takes before the reset, 0 for none
+    beats = int(reset.get("cut_beats", 0))
+    if not 0 <= beats < record.BEATS:
+        raise ValueError(f"a reset can cut a record after 1 to {record.BEATS - 1} beats, not {beats}")
+    return beats
 
 
 def commit_checks(timeline):
@@ -549,6 +575,23 @@ def build(name, definition, out):
         segment.counters = segment_counters(segment)
         all_records.append([record.pack(entry, sequence) for sequence, entry in enumerate(segment.records)])
 
+    # Keep only the beats that the sink takes of a record cut by a reset
+    cuts = []
+    offered = 0
+    taken = 0
+    for segment in timeline.segments:
+        offered += len(segment.records)
+        taken += len(segment.records) * record.BEATS
+        if segment.number + 1 < len(timeline.segments):
+            beats = cut_beats(timeline.resets[segment.number])
+            if beats:
+                all_records[segment.number][-1] = all_records[segment.number][-1][:beats]
+                del record_banks[offered - 1 - len(cuts)]
+                taken += beats - record.BEATS
+                cuts.append({"record": offered - 1, "beats": beats, "taken": taken})
+                print(f"  record {offered - 1} cut by the reset at frame {segment.end} after {beats} beats, "
+                      f"{taken} beats in all", flush=True)
+
     for text in timeline.problems:
         print(f"case problem: {text}", flush=True)
     if timeline.problems:
@@ -561,11 +604,12 @@ def build(name, definition, out):
     (out / "apb.txt").write_text("\n".join(lines) + "\n")
     beats = [entry for group in all_records for entry in group]
     record.write_beats(out / "expected.hex", beats)
+    whole = [entry for entry in beats if len(entry) == record.BEATS]
     trace.write_jobs(out / "jobs.json", [(job, job["geometry"]) for segment in timeline.segments
                                          for job in segment.jobs])
     settings = [
         ("frames", frames),
-        ("records", len(beats)),
+        ("records", len(whole)),
         ("pacing", definition.get("pacing", "fast")),
         ("drain_cycles", int(definition.get("drain_cycles", cases.DRAIN_CYCLES))),
         ("sink_ready_pct", int(definition.get("sink_ready_pct", 100))),
@@ -573,6 +617,8 @@ def build(name, definition, out):
     ]
     for start, length in definition.get("sink_stall", []):
         settings.append(("sink_stall", f"{int(start)} {int(length)}"))
+    for cut in cuts:
+        settings.append(("reset_cut", cut["taken"]))
     (out / "case.txt").write_text("".join(f"{key} {value}\n" for key, value in settings))
 
     truth = scene.truth()
@@ -588,16 +634,20 @@ def build(name, definition, out):
         "expect": dict({"status": ["VALID"], "mask": (1 << cases.CHANNELS) - 1, "arrival_us": 2.0, "fix_mm": None},
                        **expect),
         "t_fix": T_FIX,
-        "segments": [len(segment.records) for segment in timeline.segments],
+        "segments": [len(segment.records) - bool(cut_beats(reset))
+                     for segment, reset in zip(timeline.segments, timeline.resets + [{}])],
         "record_banks": record_banks,
-        "records": [record.unpack(entry) for entry in beats],
+        "records": [record.unpack(entry) for entry in whole],
         "arrival_errors_us": cases.arrival_errors([m for m in messages if not m.get("dropped")], truth),
     }
+    if cuts:
+        model["cuts"] = cuts
     commits = commit_checks(timeline)
     if commits:
         model["commit_checks"] = commits
     (out / "model.json").write_text(json.dumps(model, indent=1))
-    print(f"wrote {out}: {frames} frames, {len(beats)} records in {len(timeline.segments)} segments", flush=True)
+    print(f"wrote {out}: {frames} frames, {len(whole)} whole records and {len(cuts)} cut in "
+          f"{len(timeline.segments)} segments", flush=True)
     return 0
 
 

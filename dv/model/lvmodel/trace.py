@@ -207,8 +207,7 @@ def check(tally, folder, model):
     except (OSError, ValueError) as error:
         tally.check(False, f"trace input unreadable: {error}", kind="trace")
         return
-    beats = record.read_beats(folder / "records.hex") if (folder / "records.hex").exists() else []
-    received = [record.unpack(beats[n:n + record.BEATS]) for n in range(0, len(beats) - record.BEATS + 1, record.BEATS)]
+    received = record.read_offered(folder / "records.hex", model.get("cuts"))
     tally.check(len(seen) == len(jobs), f"{len(seen)} jobs reached the solver, {len(jobs)} in the model",
                 kind="trace")
     operations = 0
@@ -223,7 +222,7 @@ def check(tally, folder, model):
         operations += len(want)
         tally.check(problem is None, problem or f"job {number} code {entry['code']}: {len(want)} engine "
                     "operations equal to the model", kind="trace")
-        if number < len(received) and received[number]["status"] >> DIVERGED_BIT & 1:
+        if number < len(received) and received[number] and received[number]["status"] >> DIVERGED_BIT & 1:
             fix, missing = chan_fix(want)
             seen_fix = [received[number][key] for key in ("x", "y", "z")]
             if missing:

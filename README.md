@@ -171,9 +171,9 @@ other check of that test still fails the run.
 - top_diverged was built for the earlier solver and its scene no longer
   diverges. A DIVERGED record with its Chan fix is checked bit-exact in
   top_backpressure_stall.
-- No case resets the block while a record is leaving, and no case brings the
-  same detector back within three updates (possible only at the proof size);
-  their cover points are listed with these reasons by `make coverage`.
+- No case brings the same detector back within three updates (possible only
+  at the proof size); its cover point is listed with this reason by `make
+  coverage`.
 - The synthesized netlist has not passed a full top-level case. top_ping_63
   in the four-state simulator ran 4.3 of 11.2 million cycles, matching the
   RTL's three arrivals, before it was stopped; top_regs_map passes on the
