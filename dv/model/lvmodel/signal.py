@@ -217,7 +217,7 @@ def shaped_wave(chips, carrier_hz, phase, times, delay, gain=1.0, shaper=None):
 
 
 class Ping:
-    def __init__(self, code, chips, emit, target, amplitude, phase, echo=None):
+    def __init__(self, code, chips, emit, target, amplitude, phase, echo=None, channel_delay=None):
         self.code = code
         self.chips = chips
         self.emit = emit
@@ -225,6 +225,7 @@ class Ping:
         self.amplitude = amplitude
         self.phase = phase
         self.echo = echo
+        self.channel_delay = np.asarray(channel_delay if channel_delay is not None else 0.0, dtype=float)
 
 
 class Scene:
@@ -261,7 +262,7 @@ class Scene:
                 phase = float(self.rng.uniform(0.0, 2.0 * np.pi))
             self.pings.append(Ping(code, self.codes[code], self.start_index + float(entry["emit"]),
                                    entry["target"], float(entry.get("amplitude", 1 << 20)), float(phase),
-                                   entry.get("echo")))
+                                   entry.get("echo"), entry.get("channel_delay")))
         if definition.get("fraction_sweep"):
             self.align_fraction_sweep()
 
@@ -273,7 +274,8 @@ class Scene:
         return distance / self.sound_speed * SAMPLE_RATE
 
     def arrivals(self, ping):
-        return ping.emit + self.travel_samples(ping.target)
+        # A ping's own channel delay moves its arrival on that channel alone, as a wrong cable would
+        return ping.emit + self.travel_samples(ping.target) + ping.channel_delay
 
     def align_fraction_sweep(self):
         # Place the digitizer-side arrivals on the 64 fractions k/64 of each channel's own

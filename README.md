@@ -168,9 +168,6 @@ other check of that test still fails the run.
   surface of five-arrival geometry, 8 give fixes 0.6 to 5 m off, 7 of them
   with DIVERGED and NEG_RADICAND but still VALID and one with no status bit.
   This is wrong data, so a release needs it fixed.
-- top_diverged was built for the earlier solver and its scene no longer
-  diverges. A DIVERGED record with its Chan fix is checked bit-exact in
-  top_backpressure_stall.
 - No case brings the same detector back within three updates (possible only
   at the proof size); its cover point is listed with this reason by `make
   coverage`.
