@@ -312,9 +312,10 @@ module lv_tb;
     u_monitor.close_log();
     $fclose(fd_sim);
 
-    $display("tb: %0d cycles, %0d frames, %0d of %0d records, %0d of %0d cut, %0d mismatches, %0d apb errors",
-             tb_cycle, frames_accepted, records, record_count, record_cuts, cut_count, mismatches,
-             apb_errors);
+    $display(
+        "tb: %0d cycles, %0d frames, %0d of %0d records, %0d of %0d cut, %0d mismatches, %0d apb errors",
+        tb_cycle, frames_accepted, records, record_count, record_cuts, cut_count, mismatches,
+        apb_errors);
     if (mismatches != 0 || apb_errors != 0 || records != record_count || record_cuts != cut_count
         || reset_violations != 0
         || (real_pacing && late_frames != 0)) begin

@@ -81,7 +81,7 @@ module lv_tb_apb (
     logic [3:0] strobe;
     int unsigned count;
     int unsigned extra;
-    int unsigned beats;
+    int unsigned beat_count;
     access_t access;
     fd = $fopen(path, "r");
     if (fd == 0) $fatal(1, "apb: cannot open %s", path);
@@ -158,11 +158,13 @@ module lv_tb_apb (
         waiting_cycles += count;
       end else if (kind == "B") begin
         extra = 0;
-        if ($sscanf(line, "%d %s %d %d", after, kind, beats, count) != 4 || count == 0 || beats == 0)
+        if ($sscanf(
+                line, "%d %s %d %d", after, kind, beat_count, count
+            ) != 4 || count == 0 || beat_count == 0)
           $fatal(1, "apb: malformed reset on beats '%s'", line);
-        void'($sscanf(line, "%d %s %d %d %d", after, kind, beats, count, extra));
+        void'($sscanf(line, "%d %s %d %d %d", after, kind, beat_count, count, extra));
         access.kind = ACCESS_RESET_BEATS;
-        access.beats = beats;
+        access.beats = beat_count;
         access.count = count;
         access.extra_frames = extra;
         waiting_cycles += count;
@@ -186,10 +188,10 @@ module lv_tb_apb (
 
     // Let the sink take beats up to the next reset that waits for them, and none after
     beat_limits = {};
-    beats = '1;
-    for (int line = script.size() - 1; line >= 0; line--) begin
-      if (script[line].kind == ACCESS_RESET_BEATS) beats = script[line].beats;
-      beat_limits.push_front(beats);
+    beat_count  = '1;
+    for (int index = script.size() - 1; index >= 0; index--) begin
+      if (script[index].kind == ACCESS_RESET_BEATS) beat_count = script[index].beats;
+      beat_limits.push_front(beat_count);
     end
     $display("apb: %0d accesses from %s", script.size(), path);
   endtask

@@ -50,7 +50,8 @@ module lv_tb_sink (
     if (fd == 0) $fatal(1, "sink: cannot open %s", path);
     while ($fscanf(fd, "%h\n", value) == 1) expected.push_back(value);
     $fclose(fd);
-    if ((expected.size() - cut_beats()) % BEATS != 0) $fatal(1, "sink: %s is not whole records", path);
+    if ((expected.size() - cut_beats()) % BEATS != 0)
+      $fatal(1, "sink: %s is not whole records", path);
     fd_out = $fopen(out_path, "w");
     if (fd_out == 0) $fatal(1, "sink: cannot write %s", out_path);
     $display("sink: expecting %0d records, ready %0d%% of cycles", expected.size() / BEATS,
@@ -144,7 +145,8 @@ module lv_tb_sink (
         mismatches <= mismatches + 1;
       end
       if (position >= expected.size()) begin
-        $display("sink: ERROR beat %0d of record %0d unexpected %016h", beat, records + cuts, tdata);
+        $display("sink: ERROR beat %0d of record %0d unexpected %016h", beat, records + cuts,
+                 tdata);
         mismatches <= mismatches + 1;
       end else if (tdata !== expected[position]) begin
         $display("sink: ERROR record %0d beat %0d got %016h expected %016h", records + cuts, beat,
