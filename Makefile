@@ -232,8 +232,9 @@ CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
 	asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
 	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 NETLIST_SOURCES = rtl/lv_pkg.sv $(MACRO_MODELS) $(CELL_MODELS) $(NETLIST_GATES) syn/netlist/lv_top.sv
-NETLIST_TB_FILES = $(filter-out dv/tb/lv_tb_monitor.sv,$(TB_FILES)) syn/netlist/lv_tb_monitor.sv
-NETLIST_CASE ?= ping_63
+NETLIST_TB_FILES = $(filter-out dv/tb/lv_tb_monitor.sv dv/tb/lv_tb_trace.sv dv/tb/lv_tb_queue.sv,$(TB_FILES)) \
+	syn/netlist/lv_tb_monitor.sv
+NETLIST_CASE ?= netlist_ping
 
 .PHONY: netlist-test netlist-reset
 
@@ -250,7 +251,7 @@ netlist-test: $(NETLIST_GATES)
 	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.cases --case $(NETLIST_CASE) --out $(NETLIST_DIR)/cases/$(NETLIST_CASE)
 	@echo "netlist-test: running $(NETLIST_CASE) on the netlist"
 	$(NETLIST_TEST_CMD)
-	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.check $(NETLIST_DIR)/cases/$(NETLIST_CASE)
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.check --netlist $(NETLIST_DIR)/cases/$(NETLIST_CASE)
 
 # Start the netlist from unknown state and check its control outputs
 netlist-reset: $(NETLIST_GATES)

@@ -32,6 +32,7 @@ UNIT_TESTS = {
 TOP_CASES = [
     "ping_511",
     "ping_63",
+    "netlist_ping",
     "sweep_63",
     "close_burst",
     "abort_burst",

@@ -10,6 +10,7 @@ module lv_tb_monitor (
   import lv_pkg::*;
 
   int fd;
+  int fd_timing;
   int unsigned markers;
   longint unsigned close_cycle[$];
   longint unsigned job_cycle[$];
@@ -20,13 +21,20 @@ module lv_tb_monitor (
     if (fd == 0) $fatal(1, "monitor: cannot write %s", path);
   endtask
 
+  task automatic open_timing(input string path);
+    fd_timing = $fopen(path, "w");
+    if (fd_timing == 0) $fatal(1, "monitor: cannot write %s", path);
+  endtask
+
   task automatic close_log();
     $fdisplay(fd, "markers %0d", markers);
     $fclose(fd);
+    $fclose(fd_timing);
   endtask
 
   task automatic note_reset(input longint unsigned tb_cycle);
     if (fd != 0) $fdisplay(fd, "%0d reset at testbench cycle %0d", cycle, tb_cycle);
+    if (fd_timing != 0) $fdisplay(fd_timing, "reset %0d", tb_cycle);
   endtask
 
   // Write the close and solver-accept cycle of every job
@@ -63,6 +71,20 @@ module lv_tb_monitor (
     end
   end
 
+  // Log the cycle of every accepted frame, register write and last record beat
+  always_ff @(posedge clk) begin
+    if (tb_rst_n && rst_n && fd_timing != 0) begin
+      if (lv_tb.s_axis_tvalid && lv_tb.s_axis_tready) $fdisplay(fd_timing, "frame %0d", cycle);
+      if (lv_tb.psel && lv_tb.penable && lv_tb.pready && lv_tb.pwrite && !lv_tb.pslverr) begin
+        $fdisplay(fd_timing, "write %0d %03h %08h %1h", cycle, lv_tb.paddr, lv_tb.pwdata,
+                  lv_tb.pstrb);
+      end
+      if (lv_tb.m_axis_tvalid && lv_tb.m_axis_tready && lv_tb.m_axis_tlast) begin
+        $fdisplay(fd_timing, "record %0d", cycle);
+      end
+    end
+  end
+
   // Log arrivals, jobs and fixes
   always_ff @(posedge clk) begin
     if (!tb_rst_n) begin
@@ -88,6 +110,12 @@ module lv_tb_monitor (
         $fflush(fd);
         close_cycle.push_back(longint'(job_data.close_cycle));
         job_cycle.push_back(cycle);
+
+        // The job queue lies inside association, so the push is taken from the job's close stamp
+        if (fd_timing != 0) begin
+          $fdisplay(fd_timing, "push %0d %0d %0d", job_data.close_cycle, job_data.code,
+                    job_data.flags.aborted);
+        end
       end
       if (fix_valid && fix_ready) begin
         $fdisplay(fd, "%0d fix code %0d status %03h release %0d", cycle, fix_data.code,

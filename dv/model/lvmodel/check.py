@@ -171,6 +171,8 @@ def check_commits(tally, model, sim, folder):
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Check a simulated case against the model and the truth.")
     parser.add_argument("folder")
+    parser.add_argument("--netlist", action="store_true",
+                        help="the case ran on the gate netlist, which has no engine trace")
     args = parser.parse_args(argv)
     folder = pathlib.Path(args.folder)
     tally = Tally()
@@ -307,7 +309,13 @@ def main(argv=None):
 
     check_records_extra(tally, model, entries)
     latency.check(tally, folder, model, sim)
-    trace.check(tally, folder, model)
+    if args.netlist:
+        # The engine's write-backs are internal to a unit of the netlist, so no trace can be logged
+        print("engine operations against the model", flush=True)
+        print("  SKIP  [trace] not compared on the gate netlist, which gives no engine trace; the records are "
+              "compared bit for bit", flush=True)
+    else:
+        trace.check(tally, folder, model)
     check_resets(tally, model, sim)
     check_commits(tally, model, sim, folder)
 

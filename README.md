@@ -128,6 +128,7 @@ printed by `make test`.
 | layout of each unit at full size, slow and fast corners | all eight units: every net routed, 0 DRC violations, worst setup +135.0 ps (lv_fpe, slow corner), worst hold +5.2 ps (lv_detect, fast corner); table in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr` |
 | routed unit netlists against the RTL | 8 of 8 units proved equivalent, each inside `lv_top` with the other units compared at their ports | proved | `make pnr` (pnr-equivalence) |
 | synthesized netlist from unknown state | every control output known one cycle into reset and for 200 cycles after it | known | `make netlist-reset` |
+| one 63-chip ping through the synthesized netlist in the four-state simulator (top_netlist_ping, 2,038,135 cycles) | record bit-exact with the model, every check passed but the engine trace, which the netlist does not give; 1,758 s for the whole target | record bit-exact | `make netlist-test` |
 
 ## Known issues
 
@@ -171,10 +172,11 @@ other check of that test still fails the run.
 - No case brings the same detector back within three updates (possible only
   at the proof size); its cover point is listed with this reason by `make
   coverage`.
-- The synthesized netlist has not passed a full top-level case. top_ping_63
-  in the four-state simulator ran 4.3 of 11.2 million cycles, matching the
-  RTL's three arrivals, before it was stopped; top_regs_map passes on the
-  netlist. The netlist build in Verilator did not finish.
+- On the synthesized netlist, `make netlist-test` runs one short ping
+  (top_netlist_ping) and passes, and top_regs_map passes too. The engine
+  trace is not compared there, because the engine's write-backs lie inside a
+  unit of the netlist. top_ping_63 has not been run to its end on the
+  netlist, and the netlist build in Verilator did not finish.
 - The layout covers each unit alone. The wires between units and the skew
   between their clock trees are not timed, because the top level is not laid
   out, and the equivalence proof of the whole top level ran out of its budget,
