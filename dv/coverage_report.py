@@ -29,8 +29,6 @@ MODULE = re.compile(r"^\s*module\s+(\w+)")
 
 # Cover points that no test reaches yet, each with the reason; their counts are still printed
 COVER_EXCLUDED = {
-    "c_reset_mid_record": "no case resets the block while a record is leaving, because the model and "
-                          "the checker compare whole records",
 }
 
 
@@ -177,7 +175,8 @@ def main():
     print("cover points of the checkers", flush=True)
     covered = report_covers(data, args.by_test)
     if covered:
-        print(f"coverage: every cover point hit but the {len(COVER_EXCLUDED)} excluded")
+        excluded = f" but the {len(COVER_EXCLUDED)} excluded" if COVER_EXCLUDED else ""
+        print(f"coverage: every cover point hit{excluded}")
     else:
         print("coverage: cover points missed")
     return 0 if met and covered else 1

@@ -32,6 +32,7 @@ UNIT_TESTS = {
 TOP_CASES = [
     "ping_511",
     "ping_63",
+    "netlist_ping",
     "sweep_63",
     "close_burst",
     "abort_burst",
@@ -44,6 +45,7 @@ TOP_CASES = [
     "commit_overlap",
     "reset_mid",
     "reset_in_flight",
+    "reset_record",
     "snr_0db",
     "gap_near",
     "gap_far",

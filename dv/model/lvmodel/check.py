@@ -171,6 +171,8 @@ def check_commits(tally, model, sim, folder):
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Check a simulated case against the model and the truth.")
     parser.add_argument("folder")
+    parser.add_argument("--netlist", action="store_true",
+                        help="the case ran on the gate netlist, which has no engine trace")
     args = parser.parse_args(argv)
     folder = pathlib.Path(args.folder)
     tally = Tally()
@@ -197,6 +199,22 @@ def main(argv=None):
         print("0 passed, 1 failed")
         return 1
     beats = record.BEATS
+
+    # Set aside the records that a reset cut, and compare the beats taken of each with the model
+    cuts = model.get("cuts", [])
+    if cuts:
+        print("records cut by a reset", flush=True)
+        expected, expected_parts, _ = record.split_cuts(expected, cuts)
+        received, received_parts, _ = record.split_cuts(received, cuts)
+        for cut in cuts:
+            number = int(cut["record"])
+            want = expected_parts.get(number, [])
+            got = received_parts.get(number, [])
+            tally.check(len(want) == int(cut["beats"]) and got == want,
+                        f"record {number} cut after {len(got)} beats, {cut['beats']} expected, "
+                        f"{'equal to' if got == want else 'different from'} the model")
+        seen_cuts = sim.get("record_cuts", [0])[0]
+        tally.check(seen_cuts == len(cuts), f"testbench saw {seen_cuts} records cut by a reset, {len(cuts)} expected")
 
     # Check the testbench summary
     print("testbench summary", flush=True)
@@ -291,7 +309,13 @@ def main(argv=None):
 
     check_records_extra(tally, model, entries)
     latency.check(tally, folder, model, sim)
-    trace.check(tally, folder, model)
+    if args.netlist:
+        # The engine's write-backs are internal to a unit of the netlist, so no trace can be logged
+        print("engine operations against the model", flush=True)
+        print("  SKIP  [trace] not compared on the gate netlist, which gives no engine trace; the records are "
+              "compared bit for bit", flush=True)
+    else:
+        trace.check(tally, folder, model)
     check_resets(tally, model, sim)
     check_commits(tally, model, sim, folder)
 
