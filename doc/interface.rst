@@ -61,6 +61,11 @@ contents of the delay lines, the detector history and the fix queue are not
 cleared, and the block never uses them before it has written them again after
 reset.
 
+A reset that comes while a record is leaving on ``m_axis`` ends that record.
+The beats that the sink took before reset stand, the rest of the record is
+lost, and no beat of it carries ``tlast``. The queue is empty after reset, and
+the first record after it has sequence number 0.
+
 Sample frames
 -------------
 
