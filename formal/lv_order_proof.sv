@@ -314,33 +314,46 @@ module lv_order_proof
   logic last_in_mixer;
   logic [3:0] last_stages;
   logic [3:0] filter_jobs;
+  logic frame_open;
+  logic [CH_IDX_W-1:0] beat_pos;
+  ddc_meta_t open_meta;
+  logic job_ready;
+  logic filter_busy;
 
-  assign meta_level  = u_ddc.u_meta_fifo.level;
-  assign meta_read   = u_ddc.u_meta_fifo.read_ptr;
-  assign job_pending = u_ddc.frame_open && u_ddc.job_has_out;
+  // Read the mixer and filter state
+  assign frame_open  = u_ddc.u_mixer.frame_open;
+  assign beat_pos    = u_ddc.u_mixer.beat_pos;
+  assign open_meta   = u_ddc.u_mixer.job_meta;
+  assign job_ready   = u_ddc.u_filter.job_ready;
+  assign filter_busy = u_ddc.u_filter.busy;
+  assign meta_level  = u_ddc.u_filter.u_meta_fifo.level;
+  assign meta_read   = u_ddc.u_filter.u_meta_fifo.read_ptr;
+  assign job_pending = frame_open && u_ddc.u_mixer.job_has_out;
   assign last_accept = sample_leaves && int'(group_pos) == N_CH - 1;
-  assign last_mixed  = u_ddc.mix_valid && int'(u_ddc.mix_pos) == N_CH - 1;
+  assign last_mixed  = u_ddc.u_mixer.mix_valid && int'(u_ddc.u_mixer.mix_pos) == N_CH - 1;
 
   // Count last beats in the mixer stages
   always_comb begin
     last_stages = '0;
-    last_stages += 4'(u_ddc.in_valid && int'(u_ddc.in_pos) == N_CH - 1);
-    last_stages += 4'(u_ddc.nco_valid && int'(u_ddc.nco_pos) == N_CH - 1);
-    last_stages += 4'(u_ddc.fold_valid && int'(u_ddc.fold_pos) == N_CH - 1);
-    last_stages += 4'(u_ddc.phase_valid && int'(u_ddc.phase_pos) == N_CH - 1);
-    last_stages += 4'(u_ddc.table_valid && int'(u_ddc.table_pos) == N_CH - 1);
-    last_stages += 4'(u_ddc.trig_valid && int'(u_ddc.trig_pos) == N_CH - 1);
-    last_stages += 4'(u_ddc.pair_valid && int'(u_ddc.pair_pos) == N_CH - 1);
-    last_stages += 4'(u_ddc.prod_valid && int'(u_ddc.prod_pos) == N_CH - 1);
-    last_stages += 4'(u_ddc.mix_valid && int'(u_ddc.mix_pos) == N_CH - 1);
+    last_stages += 4'(u_ddc.u_mixer.in_valid && int'(u_ddc.u_mixer.in_pos) == N_CH - 1);
+    last_stages += 4'(u_ddc.u_mixer.nco_valid && int'(u_ddc.u_mixer.nco_pos) == N_CH - 1);
+    last_stages += 4'(u_ddc.u_mixer.fold_valid && int'(u_ddc.u_mixer.fold_pos) == N_CH - 1);
+    last_stages += 4'(u_ddc.u_mixer.phase_valid && int'(u_ddc.u_mixer.phase_pos) == N_CH - 1);
+    last_stages += 4'(u_ddc.u_mixer.table_valid && int'(u_ddc.u_mixer.table_pos) == N_CH - 1);
+    last_stages += 4'(u_ddc.u_mixer.trig_valid && int'(u_ddc.u_mixer.trig_pos) == N_CH - 1);
+    last_stages += 4'(u_ddc.u_mixer.pair_valid && int'(u_ddc.u_mixer.pair_pos) == N_CH - 1);
+    last_stages += 4'(u_ddc.u_mixer.prod_valid && int'(u_ddc.u_mixer.prod_pos) == N_CH - 1);
+    last_stages += 4'(u_ddc.u_mixer.mix_valid && int'(u_ddc.u_mixer.mix_pos) == N_CH - 1);
   end
 
   // Count jobs past their last tap read, by the end marker each stage carries
   always_comb begin
-    filter_jobs = 4'(u_ddc.rd_last[0]) + 4'(u_ddc.rd_last[1]);
-    filter_jobs += 4'(u_ddc.tap_last) + 4'(u_ddc.piece_last) + 4'(u_ddc.mac_last);
-    filter_jobs += 4'(u_ddc.high_valid && u_ddc.high_last) + 4'(u_ddc.acc_done);
-    filter_jobs += 4'(u_ddc.join_valid) + 4'(u_ddc.sum_valid) + 4'(u_ddc.scaled_valid);
+    filter_jobs = 4'(u_ddc.u_filter.rd_last[0]) + 4'(u_ddc.u_filter.rd_last[1]);
+    filter_jobs += 4'(u_ddc.u_filter.tap_last) + 4'(u_ddc.u_filter.piece_last);
+    filter_jobs += 4'(u_ddc.u_filter.mac_last);
+    filter_jobs += 4'(u_ddc.u_filter.high_valid && u_ddc.u_filter.high_last);
+    filter_jobs += 4'(u_ddc.u_filter.acc_done) + 4'(u_ddc.u_filter.join_valid);
+    filter_jobs += 4'(u_ddc.u_filter.sum_valid) + 4'(u_ddc.u_filter.scaled_valid);
   end
 
   // Follow the last beat of a group through the mixer
@@ -352,25 +365,25 @@ module lv_order_proof
 
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (group_pos == u_ddc.beat_pos);
-      assert (u_ddc.frame_open || u_ddc.beat_pos == '0);
-      assert (!u_ddc.job_ready || (u_ddc.frame_open && u_ddc.beat_pos == '0));
-      assert (!last_in_mixer || (u_ddc.frame_open && u_ddc.beat_pos == '0 && !u_ddc.job_ready));
+      assert (group_pos == beat_pos);
+      assert (frame_open || beat_pos == '0);
+      assert (!job_ready || (frame_open && beat_pos == '0));
+      assert (!last_in_mixer || (frame_open && beat_pos == '0 && !job_ready));
       assert (last_stages == 4'(last_in_mixer));
-      assert (!u_ddc.frame_open || u_ddc.job_has_out == produces(u_ddc.job_meta.index));
+      assert (!frame_open || u_ddc.u_mixer.job_has_out == produces(open_meta.index));
       assert (meta_level <= 2'd2);
-      assert (u_ddc.u_meta_fifo.write_ptr == meta_read + 1'(meta_level));
-      assert (4'(u_ddc.u_iq_fifo.level) + 4'(u_ddc.busy) + filter_jobs <= 4'(meta_level));
-      assert (!u_ddc.busy || int'(u_ddc.tap) < DDC_TAPS);
+      assert (u_ddc.u_filter.u_meta_fifo.write_ptr == meta_read + 1'(meta_level));
+      assert (4'(u_ddc.u_filter.u_iq_fifo.level) + 4'(filter_busy) + filter_jobs <= 4'(meta_level));
+      assert (!filter_busy || int'(u_ddc.u_filter.tap) < DDC_TAPS);
       assert (groups_due - bb_out == COUNT_W'(meta_level) + COUNT_W'(job_pending));
       if (job_pending) begin
-        assert (ddc_entry_ok(u_ddc.job_meta.index, u_ddc.job_meta.ch, groups_due - 1'b1));
+        assert (ddc_entry_ok(open_meta.index, open_meta.ch, groups_due - 1'b1));
       end
       for (int k = 0; k < 2; k++) begin
         if (k < int'(meta_level)) begin
           assert (ddc_entry_ok(
-              u_ddc.u_meta_fifo.entries[meta_read+1'(k)].index,
-              u_ddc.u_meta_fifo.entries[meta_read+1'(k)].ch,
+              u_ddc.u_filter.u_meta_fifo.entries[meta_read+1'(k)].index,
+              u_ddc.u_filter.u_meta_fifo.entries[meta_read+1'(k)].ch,
               bb_out + COUNT_W'(k)
           ));
         end

@@ -133,6 +133,16 @@ package lv_pkg;
     index_t gap_lo;
   } sample_beat_t;
 
+  // Frame fields inside the DDC, from the mixer to the filter output
+  typedef struct packed {
+    logic [CH_W-1:0] ch;
+    index_t index;
+    tag_t tag;
+    run_len_t run_len;
+    epoch_t epoch;
+    index_t gap_lo;
+  } ddc_meta_t;
+
   // DDC to correlator, one channel-sample per frame
   typedef struct packed {
     logic [CH_W-1:0] ch;

@@ -5,10 +5,13 @@ rtl/if/lv_stream_if.sv
 rtl/if/lv_cfg_if.sv
 rtl/if/lv_geom_if.sv
 rtl/if/lv_fpe_if.sv
+rtl/if/lv_ddc_mix_if.sv
 rtl/lv_fifo.sv
 rtl/ram/lv_ram_sp.sv
 rtl/ram/lv_ram_1r1w.sv
 rtl/lv_ingest.sv
+rtl/lv_ddc_mixer.sv
+rtl/lv_ddc_filter.sv
 rtl/lv_ddc.sv
 rtl/lv_corr.sv
 rtl/lv_detect_power.sv

@@ -11,13 +11,13 @@ bind lv_ddc lv_ddc_checker #(
     .baseband_valid(baseband.valid),
     .baseband_ready(baseband.ready),
     .baseband_data(baseband.data),
-    .take(take),
-    .job_has_out(job_has_out),
-    .job_ready(job_ready),
-    .meta_in_ready(meta_in_ready),
-    .result_push(scaled_valid),
-    .iq_in_ready(iq_in_ready),
-    .meta_out_valid(meta_out_valid),
-    .meta_level(meta_level),
-    .iq_level(iq_level)
+    .take(mixed.take),
+    .job_has_out(mixed.job_has_out),
+    .job_ready(u_filter.job_ready),
+    .meta_in_ready(u_filter.meta_in_ready),
+    .result_push(u_filter.scaled_valid),
+    .iq_in_ready(u_filter.iq_in_ready),
+    .meta_out_valid(u_filter.meta_out_valid),
+    .meta_level(u_filter.meta_level),
+    .iq_level(u_filter.iq_level)
 );
