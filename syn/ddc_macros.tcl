@@ -8,6 +8,6 @@ set pitch 16.2
 set left 5.596
 set bottom 4.32
 for {set bank 0} {$bank < 4} {incr bank} {
-  place_macro -macro_name "g_bank\\\[$bank\\\].u_history.g_file.u_macro" \
+  place_macro -macro_name "u_filter.g_bank\\\[$bank\\\].u_history.g_file.u_macro" \
     -location [list [expr {$left + $bank * $pitch}] $bottom] -orientation R180
 }
