@@ -280,11 +280,11 @@ The arrival time of channel ch is the reference tag plus dt of channel ch. The
 dt field is 0 for the reference channel and for every channel without an
 arrival.
 
-=====  ==================  ===========================================================
+=====  ==================  ===================================================================
 bit    name                meaning
-=====  ==================  ===========================================================
+=====  ==================  ===================================================================
 0      VALID               the position fields hold a fix
-1      SINGULAR            a Cholesky pivot vanished; the geometry is degenerate
+1      SINGULAR            the hydrophones that take part are coplanar, collinear or nearly so
 2      NEG_RADICAND        the constraint step met a negative radicand, clamped to 0
 3      FEW                 fewer than five arrivals
 4      DIVERGED            a Taylor iteration grew the cost; the Chan fix is reported
@@ -294,11 +294,14 @@ bit    name                meaning
 8      LATE                the fix queue was full when the record was finished
 9      CAND_OVERFLOW       a detector had more rising peaks than it can hold
 10     NONFINITE           the solve gave a position that is not finite
-=====  ==================  ===========================================================
+11     AMBIGUOUS           another position may fit the range differences as well as the fix
+=====  ==================  ===================================================================
 
 VALID is set unless SINGULAR, FEW, GAP, ABORTED or NONFINITE is set. When
 VALID is clear, x, y, z and range hold the quiet NaN 0x7FC00000. An ABORTED
-record is not solved.
+record is not solved. AMBIGUOUS appears only beside VALID, because the
+reported fix still solves the equations. The solver specification gives the
+rules for SINGULAR and AMBIGUOUS.
 
 Latency
 -------

@@ -155,6 +155,7 @@
 #define LV_ST_LATE            (1u << 8)
 #define LV_ST_CAND_OVERFLOW   (1u << 9)
 #define LV_ST_NONFINITE       (1u << 10)
+#define LV_ST_AMBIGUOUS       (1u << 11)
 
 /* Latency from window close to the first beat, in clock cycles */
 #define LV_T_FIX              20000u

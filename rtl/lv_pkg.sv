@@ -105,6 +105,7 @@ package lv_pkg;
   localparam int unsigned ST_LATE = 8;
   localparam int unsigned ST_CAND_OVERFLOW = 9;
   localparam int unsigned ST_NONFINITE = 10;
+  localparam int unsigned ST_AMBIGUOUS = 11;
 
   // Canonical quiet NaN
   localparam logic [31:0] QNAN = 32'h7FC0_0000;

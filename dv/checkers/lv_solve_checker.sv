@@ -135,8 +135,13 @@ module lv_solve_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fixes_valid && job.flags.aborted |-> !fixes_data.status[ST_SINGULAR]
       && !fixes_data.status[ST_NEG_RADICAND] && !fixes_data.status[ST_DIVERGED]
-      && !fixes_data.status[ST_NONFINITE])
+      && !fixes_data.status[ST_NONFINITE] && !fixes_data.status[ST_AMBIGUOUS])
   else $error("aborted record carries solver status");
+
+  a_ambiguous_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fixes_valid && fixes_data.status[ST_AMBIGUOUS] |-> fixes_data.status[ST_VALID])
+  else $error("AMBIGUOUS record without a fix");
 
   a_late_on_refusal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -181,5 +186,8 @@ module lv_solve_checker #(
 
   c_status_nonfinite :
   cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_data.status[ST_NONFINITE]);
+
+  c_status_ambiguous :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_data.status[ST_AMBIGUOUS]);
 
 endmodule
