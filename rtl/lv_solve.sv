@@ -26,6 +26,7 @@ module lv_solve #(
   localparam int unsigned D_LO_W = 8;
   localparam int unsigned EXT_KIND_W = 4;
   localparam int unsigned SLOT_W = 3;
+  localparam int unsigned CONST_W = $clog2(CONSTS_N);
   localparam int unsigned CH_IDX_W = N_CH > 1 ? $clog2(N_CH) : 1;
 
   // Ext sources, in the assembler's order
@@ -216,6 +217,7 @@ module lv_solve #(
   cmp_field_t cmp_field;
   ext_kind_e ext_kind;
   logic [SLOT_W-1:0] slot;
+  logic [CONST_W-1:0] const_index;
   logic [CH_W-1:0] slot_ch;
   logic slot_present;
   logic [CH_IDX_W-1:0] slot_idx;
@@ -233,6 +235,7 @@ module lv_solve #(
   assign cmp_field = cmp_field_t'(word_q.src_c[$bits(cmp_field_t)-1:0]);
   assign ext_kind = is_ext ? ext_kind_e'(word_q.src_a[EXT_KIND_W-1:0]) : EXT_NONE;
   assign slot = word_q.src_b[SLOT_W-1:0];
+  assign const_index = word_q.src_b[CONST_W-1:0];
   assign slot_ch = {1'b0, slot} < (SLOT_W + 1)'(N_CH) ? slot_channel(job_q.ref_ch, slot) : '0;
   assign slot_present = {1'b0, slot} < (SLOT_W + 1)'(N_CH) && job_q.mask[slot_ch];
   assign slot_idx = slot_ch[CH_IDX_W-1:0];
@@ -278,7 +281,12 @@ module lv_solve #(
       present_a <= slot_present;
       ref_a <= '0;
       unique case (ext_kind)
-        EXT_CONST: operand_a <= CONSTS[slot];
+        EXT_CONST: begin
+          operand_a <= '0;
+          if ({1'b0, const_index} < (CONST_W + 1)'(CONSTS_N)) begin
+            operand_a <= CONSTS[const_index];
+          end
+        end
         EXT_COUNT: operand_a <= 32'(job_q.count);
         EXT_REL_X: begin
           operand_a <= geom.x[job_q.bank][slot_idx];
@@ -337,6 +345,7 @@ module lv_solve #(
   logic neg_radicand;
   logic diverged;
   logic nonfinite;
+  logic ambiguous;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -362,6 +371,7 @@ module lv_solve #(
           neg_radicand <= fpe.preds[PRED_NEG_RADICAND];
           diverged <= fpe.preds[PRED_DIVERGED];
           nonfinite <= fpe.preds[PRED_NONFINITE];
+          ambiguous <= fpe.preds[PRED_AMBIGUOUS];
         end
         STEP_W'(READ_STEP + 1): result_x <= fpe.rd_data;
         STEP_W'(READ_STEP + 2): result_y <= fpe.rd_data;
@@ -399,6 +409,7 @@ module lv_solve #(
     record.status[ST_DUPLICATE] = job_q.flags.duplicate;
     record.status[ST_CAND_OVERFLOW] = job_q.flags.overflow;
     record.status[ST_NONFINITE] = solved && nonfinite;
+    record.status[ST_AMBIGUOUS] = valid_fix && ambiguous;
     record.code = job_q.code;
     record.bank = job_q.bank;
     record.ref_ch = job_q.ref_ch;

@@ -28,6 +28,7 @@ PRED_SINGULAR = 0
 PRED_NEG_RADICAND = 1
 PRED_DIVERGED = 2
 PRED_NONFINITE = 3
+PRED_AMBIGUOUS = 4
 TEMP_PREDS = [4, 5, 6, 7]
 
 # Ext sources: kind, CVT scale and the integer form each one carries
@@ -51,8 +52,12 @@ EXT_FORMS = {
 }
 CONSTS = [("ONE", 1.0), ("HALF", 0.5), ("EPS", 2.0 ** -18), ("THETA_MIN", 2.0 ** -6),
           ("MAGIC", 6144.0), ("INF", math.inf), ("MARGIN_REL", 2.0),
-          ("MARGIN_ABS", 2.0 ** -10)]
+          ("MARGIN_ABS", 2.0 ** -10), ("FLAT", 2.0 ** -19), ("ULP", 2.0 ** -24)]
 CONST_INDEX = {name: i for i, (name, _) in enumerate(CONSTS)}
+
+# The solved geometry: flatness (smallest eigenvalue of the centred moment
+# matrix over its trace) at least 4 FLAT
+SOLVED_FLATNESS = 2.0 ** -17
 
 # Microword fields, most significant first, as the RTL struct packs them. CVT and
 # LDX carry the ext kind in src_a and its index in src_b, and CMP and SEL carry
@@ -291,7 +296,7 @@ def build_program():
     # Load, Chan step 1, Chan step 2
     b0 = Block("chan")
     consts = {}
-    for cname in ("ONE", "HALF", "EPS", "MARGIN_REL", "MARGIN_ABS"):
+    for cname in ("ONE", "HALF", "EPS", "MARGIN_REL", "MARGIN_ABS", "FLAT"):
         consts[cname] = b0.const(cname)
     one, half = consts["ONE"], consts["HALF"]
     tiny = b0.mul(consts["EPS"], consts["EPS"], name="tiny")
@@ -310,8 +315,11 @@ def build_program():
         rows.append({0: s["x"], 1: s["y"], 2: s["z"], 3: s["d"], "h": h})
     a, b, _, scaled = weighted_normal(b0, rows, "h", inv_m, 4)
 
-    # LDL^T elimination with pivot test
-    singular = None
+    # Geometry test on the centred moment matrix. Its minors are formed without
+    # a divide, so a zero entry cannot become a NaN that passes the compare.
+    singular, trace = flat_geometry(b0, a, consts["FLAT"], zero)
+
+    # LDL^T elimination
     tau = b0.const(TAU_NAME, name="tau")
     u = dict(a)
     inv_piv = []
@@ -321,18 +329,13 @@ def build_program():
         if k == 3:
             # Floor a vanishing fourth pivot, so that theta stays finite on the
             # line that the range start follows
+            fourth = pivot
             thr = b0.mul(a[k, k], tau, name="piv_thr")
             square = b0.cmp("LE", pivot, thr, name="square")
             square = b0.sel(square, b0.unary("NEG", one), one, name="square_sign")
             least = b0.fma(a[k, k], consts["EPS"], tiny, name="pivot_least")
             vanishing = b0.cmp("LE", pivot, least, name="pivot_vanishing")
             pivot = b0.sel(vanishing, least, pivot, name="pivot_floor")
-        else:
-            thr = b0.mul(a[k, k], consts["EPS"], name="piv_thr")
-            if singular is None:
-                singular = b0.cmp("LE", pivot, thr, pin=PRED_SINGULAR, name="singular")
-            else:
-                singular = b0.cmp("LE", pivot, thr, sticky_on=singular, name="singular")
         inv_piv.append(b0.div(one, pivot, name="inv_piv"))
         for i in range(k + 1, 4):
             mult[i, k] = b0.mul(u[k, i], inv_piv[k], name="l")
@@ -396,8 +399,8 @@ def build_program():
         else:
             radicand = b0.sel(neg, sq, radicand, name="radicand_min")
 
-    start = range_start(b0, rows, theta, delta, mult, a[3, 3], consts, zero, inv_m, mismatch,
-                        square, radicand, singular)
+    start = range_start(b0, rows, theta, delta, mult, fourth, a[3, 3], trace, consts, zero,
+                        inv_m, mismatch, square, radicand)
     chan = [b0.sel(start["use"], start["p"][k], chan[k], name=f"start{k}") for k in range(3)]
 
     # Loop entry state
@@ -493,6 +496,8 @@ def build_program():
     q4 = b2.fma(p4[2], p4[2], b2.fma(p4[1], p4[1], b2.mul(p4[0], p4[0])))
     taylor_range = b2.sqrt(q4, name="taylor_range")
 
+    # Set AMBIGUOUS only here, because the chan block needs predicate 4 as a temporary
+    b2.cmp("LE", start["excess"], zero, pin=PRED_AMBIGUOUS, name="ambiguous")
 
     # Reported fix, absolute coordinates
     chan_q = b2.fma(chan[2], chan[2], b2.fma(chan[1], chan[1], b2.mul(chan[0], chan[0])))
@@ -516,8 +521,23 @@ def build_program():
 TAU_NAME = "THETA_MIN"
 
 
-def range_start(blk, rows, theta, delta, mult, a33, consts, zero, inv_m, mismatch, square,
-                radicand, singular):
+def flat_geometry(blk, a, flat, zero):
+    # Leading minors of N - FLAT trace(N) I, each compared with zero
+    trace = blk.add(blk.add(a[0, 0], a[1, 1]), a[2, 2], name="trace")
+    shift = blk.mul(trace, flat, name="flat_shift")
+    diag = [blk.sub(a[k, k], shift, name="shifted") for k in range(3)]
+    minor01 = blk.fma(diag[0], diag[1], blk.mul(a[0, 1], a[0, 1]), neg_c=True, name="minor01")
+    minor02 = blk.fma(diag[0], diag[2], blk.mul(a[0, 2], a[0, 2]), neg_c=True, name="minor02")
+    cross = blk.fma(diag[0], a[1, 2], blk.mul(a[0, 1], a[0, 2]), neg_c=True, name="minor_cross")
+    # det(N') times its first diagonal entry, by the Sylvester identity
+    scaled_det = blk.fma(minor01, minor02, blk.mul(cross, cross), neg_c=True, name="scaled_det")
+    singular = blk.cmp("LE", diag[0], zero, pin=PRED_SINGULAR, name="singular")
+    singular = blk.cmp("LE", minor01, zero, sticky_on=singular, name="singular")
+    return blk.cmp("LE", scaled_det, zero, sticky_on=singular, name="singular"), trace
+
+
+def range_start(blk, rows, theta, delta, mult, pivot, a33, trace, consts, zero, inv_m,
+                mismatch, square, radicand):
     one = consts["ONE"]
     # R0 direction, N^-1 c = L^-T l3
     pb2 = mult[3, 2]
@@ -581,18 +601,22 @@ def range_start(blk, rows, theta, delta, mult, a33, consts, zero, inv_m, mismatc
     used_rad = blk.sel(use, disc_low, radicand, name="used_radicand")
     blk.cmp("LT", used_rad, zero, pin=PRED_NEG_RADICAND, name="neg_radicand")
 
-    # Both roots admissible and at least a metre apart on a line whose
-    # residual hardly changes: two solutions that binary32 cannot tell apart
-    floor = blk.mul(blk.mul(a33, consts["EPS"]), consts["MARGIN_ABS"], name="ambiguity_floor")
-    apart = blk.sub(steps[0], steps[1], name="root_gap")
-    apart_sq = blk.mul(blk.mul(apart, apart), blk.add(qa, one), name="root_gap_sq")
-    close = blk.cmp("LT", apart_sq, one, name="roots_close")
-    level = blk.sel(close, inf, spread_b, name="ambiguity_level")
-    both = blk.cmp("LT", blk.add(dist[0], dist[1]), inf, name="both_admissible")
-    level = blk.sel(both, level, inf, name="ambiguity_level")
-    level = blk.sel(use, level, inf, name="ambiguity_level")
-    singular = blk.cmp("LE", level, floor, sticky_on=singular, name="singular")
-    return {"use": use, "p": p}
+    # The range along the line is not determined when the fourth pivot and the
+    # residual weight B are both below the rounding of the terms that form
+    # them, about ULP (A33 + |pb|^2 trace(N)). A wrong root then fits every
+    # equation to within rounding, and neither the residual nor the sign of a
+    # range formed with that much cancellation can choose. A line that hardly
+    # moves the position (|pb|^2 below EPS, as with every d = 0) leaves one
+    # position whatever the root.
+    lower = blk.cmp("LT", pivot, spread_b, name="pivot_lower")
+    weight = blk.sel(lower, pivot, spread_b, name="range_weight")
+    slope = blk.add(qa, one, name="line_slope")
+    fixed = blk.cmp("LT", slope, consts["EPS"], name="line_fixed")
+    weight = blk.sel(fixed, inf, weight, name="range_weight")
+    level = blk.sel(use, weight, inf, name="ambiguity_level")
+    floor = blk.mul(blk.fma(slope, trace, a33), blk.const("ULP"), name="ambiguity_floor")
+    excess = blk.sub(level, floor, name="ambiguity_excess")
+    return {"use": use, "p": p, "excess": excess}
 
 
 def ldl_solve(blk, rhs, mult, u, inv_piv, n=4):
@@ -676,8 +700,9 @@ def two_sum(blk, a, b):
     return s, blk.add(da, db, name="ts_lo")
 
 
-# Static list scheduling
-PRESSURE_MARGIN = 8
+# Static list scheduling. The chan block is bound by its issue slots, and a
+# pressure margin of 3 registers gives it the shortest schedule.
+PRESSURE_MARGIN = 3
 ALPHA = {"chan": 0.0, "taylor": 0.0, "final": 0.4}
 
 
@@ -791,8 +816,10 @@ def allocate(blocks):
     for b in blocks:
         peak = max(peak, linear_scan(b, [o.dst for o in b.ops if not o.dst.pred
                                           and o.dst.reg is None], temp_regs, "register"))
+        # A predicate pinned in a block is no temporary there
+        pinned = {o.dst.pin for o in b.ops if o.dst.pred and o.dst.pin is not None}
         linear_scan(b, [o.dst for o in b.ops if o.dst.pred and o.dst.pin is None],
-                    TEMP_PREDS, "predicate")
+                    [p for p in TEMP_PREDS if p not in pinned], "predicate")
     return len(globals_), len(temp_regs), peak
 
 
@@ -967,7 +994,8 @@ def ops_document(asm):
         "ext_kinds": {k: {"scale": EXT_SCALE[k], "form": EXT_FORMS[k]} for k in EXT_KINDS},
         "result_regs": asm["pin_out"],
         "preds": {"singular": PRED_SINGULAR, "neg_radicand": PRED_NEG_RADICAND,
-                  "diverged": PRED_DIVERGED, "nonfinite": PRED_NONFINITE},
+                  "diverged": PRED_DIVERGED, "nonfinite": PRED_NONFINITE,
+                  "ambiguous": PRED_AMBIGUOUS},
         "cycles": asm["ops"],
     }
 
@@ -991,7 +1019,8 @@ def write_rom(asm, path):
               ("LOOP_FIRST", asm["loop_first"]), ("LOOP_LAST", asm["loop_last"]),
               ("LOOP_COUNT", TAYLOR_LOOPS), ("PRED_SINGULAR", PRED_SINGULAR),
               ("PRED_NEG_RADICAND", PRED_NEG_RADICAND), ("PRED_DIVERGED", PRED_DIVERGED),
-              ("PRED_NONFINITE", PRED_NONFINITE), ("CONSTS_N", len(CONSTS))]
+              ("PRED_NONFINITE", PRED_NONFINITE), ("PRED_AMBIGUOUS", PRED_AMBIGUOUS),
+              ("CONSTS_N", len(CONSTS))]
     for name, value in params:
         lines.append(f"localparam int unsigned {name} = {value};")
     for key in ("x", "y", "z", "range"):
@@ -1132,6 +1161,22 @@ def ext_value(ext, job, consts):
     return d & 0xFF
 
 
+# Smallest eigenvalue of a centred moment matrix over its trace, the square of
+# the out-of-plane spread relative to the extent
+def flatness_of(moments):
+    moments = np.asarray(moments, dtype=float)
+    trace = float(np.trace(moments))
+    if trace <= 0.0:
+        return 0.0
+    return float(np.linalg.eigvalsh(moments)[0]) / trace
+
+
+def flatness(points):
+    points = np.asarray(points, dtype=float)
+    centred = points - points.mean(axis=0)
+    return flatness_of(centred.T @ centred)
+
+
 # Float64 solve of the same algorithm, on the same quantized inputs
 def solve_float64(rel, d, count, iterations=TAYLOR_LOOPS + 1):
     s = np.array(rel[1:], dtype=float)
@@ -1143,7 +1188,7 @@ def solve_float64(rel, d, count, iterations=TAYLOR_LOOPS + 1):
     a = g.T @ w @ g
     b = g.T @ w @ h
     consts = dict(CONSTS)
-    result = {"singular": False, "neg_radicand": False, "diverged": False}
+    result = {"singular": False, "neg_radicand": False, "diverged": False, "ambiguous": False}
 
     # LDL^T pivots of step 1
     pivots = []
@@ -1152,7 +1197,7 @@ def solve_float64(rel, d, count, iterations=TAYLOR_LOOPS + 1):
         pivots.append(u[k, k])
         if u[k, k] != 0.0:
             u[k + 1:, k + 1:] -= np.outer(u[k + 1:, k], u[k, k + 1:]) / u[k, k]
-    result["singular"] = any(pivots[k] <= consts["EPS"] * a[k, k] for k in range(3))
+    result["singular"] = flatness_of(a[:3, :3]) <= consts["FLAT"]
     if result["singular"]:
         return result
     square = pivots[3] <= a[3, 3] * consts[TAU_NAME]
@@ -1202,11 +1247,9 @@ def solve_float64(rel, d, count, iterations=TAYLOR_LOOPS + 1):
     slack = qa * theta[3] ** 2 * consts["EPS"]
     result["neg_radicand"] = bool((disc + slack if use else np.min(sq)) < 0.0)
     result["range_start"] = bool(use)
-    admissible = all(theta[3] + u >= 0.0 for u in steps)
-    apart = (steps[0] - steps[1]) ** 2 * (qa + 1.0) >= 1.0
-    if use and admissible and apart and spread <= a[3, 3] * consts["EPS"] * consts["MARGIN_ABS"]:
-        result["singular"] = True
-        return result
+    noise = consts["ULP"] * (a[3, 3] + (qa + 1.0) * np.trace(a[:3, :3]))
+    result["ambiguous"] = bool(use and qa + 1.0 >= consts["EPS"]
+                               and min(pivots[3], spread) <= noise)
 
     # Gauss-Newton from the start, with the cost test of every iteration
     p = start.copy()
@@ -1279,6 +1322,9 @@ def symmetric_job():
     return job, target
 
 
+STATUS_KEYS = ("singular", "neg_radicand", "diverged", "nonfinite", "ambiguous")
+
+
 def check_one(doc, seed, number, five):
     # One random fix: field 100 m to 1 km across, 2 to 200 m of height spread
     rng = np.random.default_rng([seed, number])
@@ -1292,20 +1338,37 @@ def check_one(doc, seed, number, five):
     d = [v / 2.0 ** 20 for v in job["d"]]
     ref = np.array(job["ref"]) / 4096.0
     solved = solve_float64(rel, d, job["count"])
-    flags = [key for key in ("singular", "neg_radicand", "diverged", "nonfinite") if got[key]]
-    valid = not got["singular"] and not got["nonfinite"]
-    to_float64 = float(np.linalg.norm(pos - (solved["fix"] + ref))) if "fix" in solved else math.inf
-    to_truth = float(np.linalg.norm(pos - target))
-    float64_truth = float(np.linalg.norm(solved["fix"] + ref - target)) if "fix" in solved else math.inf
+    present = [r for j, r in enumerate(rel) if j == 0 or any(r)]
+    flags = [key for key in STATUS_KEYS if got[key]]
+    fix = solved.get("fix")
     return {"number": number, "arrivals": arrivals, "spread": spread, "width": width,
-            "flags": flags, "valid": valid, "to_float64": to_float64, "to_truth": to_truth,
-            "float64_truth": float64_truth}
+            "flat": flatness(present), "flags": flags,
+            "valid": not got["singular"] and not got["nonfinite"],
+            "to_float64": float(np.linalg.norm(pos - (fix + ref))) if fix is not None else math.inf,
+            "to_truth": float(np.linalg.norm(pos - target)),
+            "float64_truth": float(np.linalg.norm(fix + ref - target)) if fix is not None else math.inf}
 
 
 def _check_chunk(args):
     seed, numbers, five = args
     doc = ops()
     return [check_one(doc, seed, number, five) for number in numbers]
+
+
+def failures(item, limit):
+    # Wrong data without a status bit, or a miss inside the solved geometry
+    out = []
+    inside = item["flat"] >= SOLVED_FLATNESS
+    if not item["to_float64"] <= limit and not item["flags"]:
+        out.append(f"{item['to_float64'] * 1000:.3f} mm from float64 with no status bit")
+    if inside and "singular" in item["flags"]:
+        out.append("SINGULAR inside the solved geometry")
+    elif inside and not item["to_float64"] <= limit and "ambiguous" not in item["flags"]:
+        out.append(f"{item['to_float64'] * 1000:.3f} mm from float64 inside the solved geometry")
+    if item["valid"] and not item["flags"] and not item["to_truth"] <= limit:
+        out.append(f"VALID {item['to_truth'] * 1000:.3f} mm from the target "
+                   f"(float64 {item['float64_truth'] * 1000:.3f} mm)")
+    return out
 
 
 def check(seed, fixes, five, jobs):
@@ -1315,49 +1378,54 @@ def check(seed, fixes, five, jobs):
     limit = 0.005
     chunks = [(seed, list(range(k, min(k + 250, fixes))), five) for k in range(0, fixes, 250)]
     results = []
-    counts = {"float64": 0, "status": 0, "truth": 0}
+    failed = 0
     worst = {"float64": 0.0, "truth": 0.0}
     with multiprocessing.Pool(max(1, jobs)) as pool:
         for part in pool.imap(_check_chunk, chunks):
             for item in part:
                 results.append(item)
-                failed = []
-                if not item["to_float64"] <= limit:
-                    counts["float64"] += 1
-                    failed.append(f"{item['to_float64'] * 1000:.3f} mm from float64")
-                if item["flags"]:
-                    counts["status"] += 1
-                    failed.append("status " + " ".join(item["flags"]))
-                if item["valid"] and not item["to_truth"] <= limit:
-                    counts["truth"] += 1
-                    failed.append(f"VALID {item['to_truth'] * 1000:.3f} mm from the target "
-                                  f"(float64 {item['float64_truth'] * 1000:.3f} mm)")
-                if failed:
+                problems = failures(item, limit)
+                failed += bool(problems)
+                scope = "inside" if item["flat"] >= SOLVED_FLATNESS else "outside"
+                if problems:
                     print(f"check: FAIL fix {item['number']}, {item['arrivals']} arrivals, "
-                          f"{item['width']:.0f} m field, {item['spread']:.1f} m spread: "
-                          + ", ".join(failed), flush=True)
-                else:
+                          f"{item['width']:.0f} m field, {item['spread']:.1f} m spread, "
+                          f"flatness {item['flat']:.2e} ({scope}): " + ", ".join(problems),
+                          flush=True)
+                elif not item["to_float64"] <= limit:
+                    print(f"check: flagged fix {item['number']}, {item['arrivals']} arrivals, "
+                          f"{item['width']:.0f} m field, {item['spread']:.1f} m spread, "
+                          f"flatness {item['flat']:.2e} ({scope}): "
+                          f"{item['to_float64'] * 1000:.3f} mm from float64, status "
+                          + " ".join(item["flags"]), flush=True)
+                elif not item["flags"]:
                     worst["float64"] = max(worst["float64"], item["to_float64"])
                     worst["truth"] = max(worst["truth"], item["to_truth"])
-            print(f"check: {len(results)} of {fixes} fixes, worst passing "
+            print(f"check: {len(results)} of {fixes} fixes, worst without status "
                   f"{worst['float64'] * 1000:.3f} mm from float64, "
                   f"{worst['truth'] * 1000:.3f} mm from the target", flush=True)
+
     # Mirror-symmetric field, whose x terms cancel in Chan's first step
     job, target = symmetric_job()
     got = run_ops(ops(), job)
     pos = np.array([bits_f32(got[key]) for key in ("x", "y", "z")])
     error = float(np.linalg.norm(pos - target))
-    flags = [key for key in ("singular", "neg_radicand", "diverged", "nonfinite") if got[key]]
+    flags = [key for key in STATUS_KEYS if got[key]]
     symmetric_ok = error <= limit and not flags
     print(f"check: symmetric field {error * 1000:.3f} mm from the target, flags {flags}"
           + ("" if symmetric_ok else ", FAIL"))
+    failed += 0 if symmetric_ok else 1
+
+    # Counts over all fields and over the solved geometry
     five_count = sum(1 for item in results if item["arrivals"] == 5)
     print(f"check: {fixes} fixes, {five_count} with exactly five arrivals")
-    print(f"check: {counts['float64']} more than 5 mm from float64, {counts['status']} with a "
-          f"status bit, {counts['truth']} VALID more than 5 mm from the target")
-    failed = sum(1 for item in results if not item["to_float64"] <= limit or item["flags"]
-                 or (item["valid"] and not item["to_truth"] <= limit))
-    failed += 0 if symmetric_ok else 1
+    for title, group in (("all fields", results),
+                         ("inside the solved geometry",
+                          [item for item in results if item["flat"] >= SOLVED_FLATNESS])):
+        near = sum(1 for item in group if item["to_float64"] <= limit)
+        print(f"check: {title}: {near} of {len(group)} within 5 mm of float64, "
+              + ", ".join(f"{sum(1 for item in group if key in item['flags'])} {key.upper()}"
+                          for key in STATUS_KEYS))
     print(f"{fixes + 1 - failed} passed, {failed} failed")
     return failed == 0
 

@@ -201,13 +201,14 @@ def reference_solve(positions, mask, ref, diffs):
     present = [ch for ch in range(len(positions)) if (mask >> ch) & 1]
     others = [ch for ch in present if ch != ref]
     count = len(present)
-    result = {"singular": False, "neg_radicand": False, "diverged": False, "few": count < 5}
+    result = {"singular": False, "neg_radicand": False, "diverged": False, "ambiguous": False,
+              "few": count < 5}
     if len(others) < 4:
         result["fix"] = None
         return result
     rel = [[0.0, 0.0, 0.0]] + [list(positions[ch] - positions[ref]) for ch in others]
     solved = assembler().solve_float64(rel, [0.0] + [float(diffs[ch]) for ch in others], count)
-    result.update({key: solved[key] for key in ("singular", "neg_radicand", "diverged")})
+    result.update({key: solved[key] for key in ("singular", "neg_radicand", "diverged", "ambiguous")})
     if "fix" not in solved:
         result["fix"] = None
         return result
@@ -216,6 +217,17 @@ def reference_solve(positions, mask, ref, diffs):
     result["range"] = solved["range"]
     result["cost"] = solved["cost"]
     return result
+
+
+def flatness(points):
+    """Smallest eigenvalue over the trace of the centred moment matrix of the points (metres)."""
+    return assembler().flatness(points)
+
+
+def flatness_limits():
+    """SINGULAR threshold and the solved-geometry bound on flatness."""
+    module = assembler()
+    return dict(module.CONSTS)["FLAT"], module.SOLVED_FLATNESS
 
 
 def distance_mm(fix, reference):
@@ -299,7 +311,7 @@ def solve_binary32(job, bank):
     out = {key: engine.regs[register] for key, register in document["result_regs"].items()}
     flags = []
     for key, name in (("singular", "SINGULAR"), ("neg_radicand", "NEG_RADICAND"), ("diverged", "DIVERGED"),
-                      ("nonfinite", "NONFINITE")):
+                      ("nonfinite", "NONFINITE"), ("ambiguous", "AMBIGUOUS")):
         if engine.preds[document["preds"][key]]:
             flags.append(name)
     out["flags"] = flags
@@ -350,6 +362,9 @@ def build_record(job, bank, binary32=True):
             flags.extend(solved["flags"])
             entry.update({key: solved[key] for key in ("x", "y", "z", "range")})
     entry["status"] = record.finish_status(flags)
+
+    # Drop the fix, and AMBIGUOUS with it, from a record without VALID
     if not entry["status"] & 1:
+        entry["status"] &= ~(1 << record.STATUS_BITS["AMBIGUOUS"])
         entry.update({"x": record.QNAN, "y": record.QNAN, "z": record.QNAN, "range": record.QNAN})
     return entry
