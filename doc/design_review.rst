@@ -204,3 +204,57 @@ the datapath specification instead.
      - low
      - The datapath specification gives the 0 dB figure of the chosen filter, the Gaussian and the previous filter.
      - ``make bias-study`` (0 dB column), ``top_snr_0db``
+
+Geometry rule review
+--------------------
+
+The change that made SINGULAR a property of the hydrophone set alone (the
+flatness test on the centred moment matrix) and added the AMBIGUOUS status bit
+was reviewed by one reviewer who had the requirements and the change plan.
+The plan proposed FLAT = 2**-20 with the solved geometry at 2**-18 and a 2 mm
+root-separation test, and G2 to G4 changed both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - G1
+     - A field translated far from the origin gets a fix whose absolute binary32 coordinates are rounded by up to 27 mm (31.25 mm spacing from 262,144 m). A target at (300123.4567, 250456.7891, -40.1234) m is reported 14.3 mm from float64 with VALID and no status bit.
+     - high
+     - The solver specification states that the 5 mm target applies to fixes whose absolute coordinates stay below 2**15 m, where the record's rounding adds at most 1.7 mm. No status bit was added, because the rounding belongs to the record format and not to the solve. Translated test fields stay inside that range.
+     - ``make solver-check`` (translated and rotated copies of every field)
+   * - G2
+     - The plan's own aligned worst case of the test's rounding (about 7m u t, 56u for eight hydrophones) exceeded FLAT = 16u, so an exactly coplanar set could pass and an in-scope set could be flagged. A search over coplanar lattice sets with the reference at the far edge reached a computed flatness of 14u.
+     - medium
+     - FLAT is 2**-19 (32u) and the solved geometry starts at 2**-17 (128u). The first-order bound of the computed flatness, (9m + 7) u or 79u for eight hydrophones, keeps every in-scope set unflagged. That every exactly coplanar or collinear set is flagged rests on the roundings that occur (14u found by search), and the specification says so. Centring the coordinates before the products would shrink the bound but costs about 70 operations in a block that is bound by its issue slots.
+     - ``make solver-check`` (rotated coplanar, collinear and in-scope fields), ``unit_solve``, ``make unit-solver-program``
+   * - G3
+     - In-scope sets could still give fixes beyond 5 mm carrying only DIVERGED or NEG_RADICAND, and the checks failed only on an in-scope SINGULAR. A rotated probe of the plan's program gave one such fix 11 m off, at a double root near the five-arrival singular surface.
+     - medium
+     - The specification states that the 5 mm target covers every target of an in-scope set except those flagged AMBIGUOUS, and that "flagged" in the geometry rule means SINGULAR. AMBIGUOUS now covers that double root (see G4). The assembler check fails on an in-scope fix beyond 5 mm without AMBIGUOUS.
+     - ``make unit-solver-program``, ``make solver-check``
+   * - G4
+     - The 2 mm separation was formed from two rounded roots. At u near -40,670 m their spacing is 3.9 mm, so roots 5 to 8 mm apart in position can compute as 0 mm apart and leave AMBIGUOUS clear.
+     - medium
+     - The separation test is gone. AMBIGUOUS is set whenever the range start is used along a line whose range is not determined, unless the line does not move the position (``|p_b|^2 < EPS``, as with every d = 0). The floor of "not determined" is ``ULP (A_33 + |p_b|^2 t)``, the rounding of the terms that form D4 and B, because the plan's ``EPS A_33`` left 2 of 1,000 near-singular targets in rotated 10 m fields 31 to 34 m off with no status bit.
+     - ``make solver-check`` (near-singular study), ``near_singular_*`` and ``ring_centre`` in ``unit_solve``
+   * - G5
+     - Q20.12 rounding of a rotated plane is not negligible in small fields. Planes 0.2 m across stay unflagged in 13 % of orientations, and planes 0.05 m across fall in the solved geometry.
+     - low
+     - The specification counts a rounded rotated plane as exactly coplanar only for an rms extent of at least 1 m. Tilted coplanar test sets lie on lattice planes with an integer normal, so rounding does not enter.
+     - ``unit_solve`` (coplanar sets at several tilts), ``make solver-check``
+   * - G6
+     - The overflow bound of the test assumed fields up to 3.5 km, while the registers accept coordinates up to 2**19 m. A 200 km set overflows to -inf and reads as SINGULAR.
+     - low
+     - The specification gives the range the test covers (relative extent up to 2,048 m, where relative coordinates are exact) and states that an overflow reads as SINGULAR.
+     - solver specification, Solved geometry (no test beyond the register range of the cases)
+   * - G7
+     - With four arrivals the fourth pivot is 0 and the range start is always used, so AMBIGUOUS would be set on FEW records, where it means nothing.
+     - low
+     - AMBIGUOUS is reported only on a VALID record, in the block and in the model, and a checker assertion holds it to that.
+     - ``few`` in ``unit_solve``, ``top_few`` (``lv_solve_checker.a_ambiguous_valid``)
