@@ -48,11 +48,11 @@ in the following cycle.
 ==========  ======  ===========================================================
 constant    cycles  span
 ==========  ======  ===========================================================
-T_SOLVE     2398    job accepted to record offered, every job without ABORTED
+T_SOLVE     2396    job accepted to record offered, every job without ABORTED
 T_ABORT     16      job accepted to record offered, ABORTED jobs
 ==========  ======  ===========================================================
 
-T_SOLVE is made of 3 cycles of fetch, decode and ext select, 2389 program
+T_SOLVE is made of 3 cycles of fetch, decode and ext select, 2387 program
 cycles, and 6 cycles that read the four results, sample the predicates and
 build the record. An ABORTED job is never sent to the engine. Its record is
 built from the job alone. T_ABORT leaves the fix queue time to finish writing
@@ -78,6 +78,64 @@ reference. A slot is absent when j is N_CH or more or when the job's mask has
 no arrival on its channel. An absent slot loads as a copy of the reference
 (coordinates 0 and d = 0), so every sum over slots 1 to 7 gives it a zero row
 without a mask. The arrival count m used in the weights is ``job.count``.
+
+Solved geometry
+---------------
+
+The geometry of a job is judged from the centred moment matrix
+``N = S^T W S`` of the hydrophones that take part (the reference and every
+slot with an arrival). Its trace ``t`` is m times their mean squared distance
+from their centroid, and its smallest eigenvalue ``lambda3`` is m times their
+mean squared distance from the plane that fits them best. The flatness of the
+set is ``f = lambda3 / t``, so ``sqrt(f)`` is the out-of-plane spread relative
+to the extent. A collinear set has two vanishing eigenvalues, so the same
+figure bounds its off-line spread. f does not change when the set is
+translated or rotated, or when another channel is the reference, because N is
+centred.
+
+=======================  ===================  ===================================================
+range of f               SINGULAR             fix
+=======================  ===================  ===================================================
+``f >= 2**-17``          never set            within 5 mm of the float64 solve, unless AMBIGUOUS
+``0 < f < 2**-17``       either outcome       no target (the band)
+``f = 0``                always set           none, VALID is clear
+=======================  ===================  ===================================================
+
+The solved geometry is therefore an rms spread of at least ``2**-8.5`` (about
+1/362) of the extent off the best-fit plane, and off the best-fit line. A
+square field 1 km across needs 1.1 m rms off its plane, about 3.9 m of uniform
+height spread. The 5 mm target covers every target in such a set except those
+near the surface on which a five-arrival step 1 is singular, which carry
+AMBIGUOUS (see Range start). A coplanar set that is rotated and rounded to
+Q20.12 coordinates counts as exactly coplanar when its rms extent is at least
+1 m, because the rounding then leaves f below ``2**-24``.
+
+The bound comes from binary32 conditioning. The normal equations square the
+conditioning of the field, ``cond(N) <= 1/f``, so at ``f = 2**-17`` the
+product ``cond(N) u`` with ``u = 2**-24`` is ``2**-7``. Every solve with N, or
+with the Gauss-Newton matrices that share its out-of-plane weakness, then keeps
+at least 7 correct bits in the out-of-plane direction, and each refinement or
+iteration shrinks the error by at least that factor. When f approaches u no
+bit of that direction survives.
+
+The geometry test itself rounds. Its computed flatness can differ from f by at
+most about ``(9m + 7) u``, 79u for eight hydrophones, when every rounding takes
+its largest value with the same sign: ``7m u`` from the FMA chains of the
+uncentred products (whose sums reach ``m t`` when the reference is at the edge
+of the set), ``2(m - 1) u`` from scaling the column sums by ``1/m``, 3u from the
+centring and 6u from the minors. SINGULAR is set at ``FLAT = 2**-19`` (32u), so
+a set of the solved geometry (128u or more) is never SINGULAR in any frame,
+with 49u to spare. That every exactly coplanar or collinear set is SINGULAR
+rests on the roundings that occur rather than on that bound. An adversarial
+search over coplanar lattice sets with the reference at the far edge reached
+14u, and random sets stay within about 4u, both well below FLAT.
+
+Fields must also fit the number formats. Relative coordinates are exact up to
+2,048 m (see Ext sources), so a set wider than that can read as SINGULAR. The
+record carries absolute binary32 coordinates, whose rounding adds up to 1.7 mm
+to a fix whose coordinates stay below ``2**15`` m (32,768 m) in magnitude, and
+up to 3.4 mm below ``2**16`` m. The 5 mm target applies to fixes inside
+``2**15`` m.
 
 Ext sources
 -----------
@@ -111,12 +169,14 @@ index  name          value       use
 =====  ============  ==========  ============================================
 0      ONE           1.0         reciprocals
 1      HALF          0.5         halving, 0.5 / x reciprocals
-2      EPS           2**-18      singular pivot test, radicand slack, ambiguity floor
+2      EPS           2**-18      pivot floor, radicand slack, line slope
 3      THETA_MIN     2**-6       smallest step-1 coordinate used as a weight (m), and TAU
 4      MAGIC         6144.0      rounding to the 2**-11 m grid
 5      INF           +inf        cost before the first Taylor iteration
 6      MARGIN_REL    2.0         DIVERGED test
-7      MARGIN_ABS    2**-10 m2   DIVERGED test, ambiguity floor
+7      MARGIN_ABS    2**-10 m2   DIVERGED test
+8      FLAT          2**-19      geometry test
+9      ULP           2**-24      ambiguity floor
 =====  ============  ==========  ============================================
 
 Algorithm
@@ -135,9 +195,7 @@ Each row is ``g_j = (x_j, y_j, z_j, d_j)`` with
 ``theta = (x, y, z, r0)``. The normal equations ``A theta = b`` with
 ``A = G^T W G`` and ``b = G^T W h`` are factored by LDL^T without pivoting, in
 the order x, y, z, r0. The leading 3x3 block of A is ``N = S^T W S``, m times
-the covariance of the present hydrophones, so the first three pivots describe
-the field alone. SINGULAR is set when one of them is at most EPS times the
-diagonal of A that it came from (coplanar or collinear hydrophones).
+the covariance of the present hydrophones, which the geometry test below uses.
 
 The fourth pivot ``D4`` does not set a status bit. It is near zero when the
 target lies near the surface on which a five-arrival step 1 is singular. The
@@ -146,6 +204,21 @@ job is then called near singular when ``D4 <= TAU A_33`` (TAU = 2**-6).
 value. Below it, the binary32 ``D4`` is rounding noise, and the floor keeps
 theta finite and on the line that the range start follows, at a distance
 from the solution that binary32 still resolves.
+
+SINGULAR is set unless ``N' = N - FLAT t I`` is positive definite, which in
+exact arithmetic means ``f <= FLAT``. The test uses the leading minors of N'
+and no divide, so a vanishing first entry cannot turn into a NaN that a
+compare would let through:
+
+- ``n_k = N_kk - FLAT t`` for k = 0, 1, 2, with ``t = N_00 + N_11 + N_22``,
+- ``M = n_0 n_1 - N_01^2`` and ``M' = n_0 n_2 - N_02^2``, each by one FMA,
+- ``X = n_0 N_12 - N_01 N_02``,
+- ``n_0 det(N') = M M' - X^2`` (Sylvester's identity), by one FMA.
+
+SINGULAR is set when ``n_0``, ``M`` or ``M M' - X^2`` is at most 0. Every
+product is finite for a set up to 2,048 m across, and for larger sets an
+overflow gives -inf, which reads as SINGULAR. The factorization of A runs for
+every job, and when SINGULAR is set its results are discarded with the fix.
 
 Binary32 normal equations lose most of the height information of a field with
 little height spread, which can put the fix on the mirror side of the
@@ -188,10 +261,27 @@ whose range ``theta_r + u`` is negative or NaN is never chosen.
 The range start is used when the job is near singular or when a step-2
 radicand below is negative, and the Chan fix otherwise.
 
-Two roots can fit equally well. When the range start is used, both roots are
-admissible, they lie at least 1 m apart (``(u1 - u2)^2 (a + 1) >= 1``) and
-``B <= EPS MARGIN_ABS A_33``, the equations have two solutions that binary32
-cannot tell apart, and SINGULAR is set.
+Two roots can fit equally well. Near the surface on which step 1 is singular
+(with exactly five arrivals) the linear equations leave the range free along
+the line, so both roots satisfy every equation to within rounding, and
+neither the residual nor the sign of a range formed with that much
+cancellation can choose between them. AMBIGUOUS is set when
+
+- the range start is used,
+- ``min(D4, B) <= ULP (A_33 + |p_b|^2 t)``, with D4 taken before its floor and
+  t the trace of N. Both D4 and B are differences of terms as large as
+  ``A_33 + |p_b|^2 t``, so below one unit of their rounding neither says
+  anything, and
+- the line moves the position, ``a + 1 = |p_b|^2 >= EPS``. With every d = 0
+  (a target at the centre of a ring) p_b is 0, and both roots give the same
+  position.
+
+The reported fix is then one solution of the equations, and another one, or a
+double root that binary32 places metres off, may be the target. The rule does
+not test the distance between the roots, because roots several kilometres
+along the line are too coarse in binary32 to tell whether they lie closer than
+5 mm. AMBIGUOUS is reported only on a VALID record, and it neither sets
+SINGULAR nor clears VALID.
 
 Chan step 2
 ~~~~~~~~~~~
@@ -270,7 +360,7 @@ Status rules
 status bit      set by the solver when
 ==============  ============================================================
 VALID           none of SINGULAR, FEW, GAP, ABORTED and NONFINITE is set
-SINGULAR        a hydrophone pivot fails the EPS test, or the range start is ambiguous
+SINGULAR        ``N - FLAT t I`` is not positive definite (geometry test)
 NEG_RADICAND    the start used had a negative radicand
 FEW             copied from the job
 DIVERGED        an iteration grows the cost beyond the margins
@@ -280,9 +370,11 @@ DUPLICATE       copied from the job
 LATE            the fix queue refuses the record when it is first offered
 CAND_OVERFLOW   copied from the job's overflow flag
 NONFINITE       a reported coordinate or the range is not finite
+AMBIGUOUS       the range start is used along a line whose range is not determined, and VALID is set
 ==============  ============================================================
 
-An ABORTED record has SINGULAR, NEG_RADICAND, DIVERGED and NONFINITE clear.
+An ABORTED record has SINGULAR, NEG_RADICAND, DIVERGED, NONFINITE and
+AMBIGUOUS clear.
 When VALID is clear, x, y, z and range hold 0x7FC00000. The record copies
 code, bank, reference channel, mask, count, t_ref and dt from the job, and its
 release cycle is ``close_cycle + T_FIX``.
@@ -317,31 +409,35 @@ range differences, 0 otherwise).
 =========  =============  ===============================================
 block      cycles         content
 =========  =============  ===============================================
-chan       879            load, Chan step 1 with refinement, range start, Chan step 2
+chan       877            load, geometry test, Chan step 1 with refinement, range start, Chan step 2
 taylor     273, 3 times   Taylor iterations 1 to 3 (the counted loop)
-final      691            iteration 4 with its second solve, final cost, record values
+final      691            iteration 4 with its second solve, final cost, ambiguity, record values
 =========  =============  ===============================================
 
 Every block ends when all of its results are written, so the loop and the
 block boundaries need no interlock. The fetch jumps from the last word of the
-loop body back to its first word twice. The ROM has 1740 words (76,560 bits)
+loop body back to its first word twice. The ROM has 1747 words (76,868 bits)
 and the long table 49 entries (1,127 bits).
 
 The schedule is static: a main operation issued in cycle t is read from cycle
 t + 6, a divide or square root from cycle t + 16, and each long unit takes one
 operation in 16 cycles. A register is reused only after the last read of its
-previous value, counted from the issue of the new writer. Predicates 0 to 3
-hold SINGULAR, NEG_RADICAND, DIVERGED and NONFINITE. Each of them is cleared
-by the first, non-sticky compare of a solve. Predicates 4 to 7 are
-temporaries. The results sit in registers 123 (x), 122 (y), 121 (z) and
-120 (range) at the end of the program.
+previous value, counted from the issue of the new writer. Predicates 0 to 4
+hold SINGULAR, NEG_RADICAND, DIVERGED, NONFINITE and AMBIGUOUS. Each of them is
+cleared by the first, non-sticky compare of a solve. Predicates 5 to 7 are
+temporaries. Predicate 4 is a temporary in the chan and taylor blocks too,
+because the chan block needs four. The ambiguity is therefore carried to the
+final block in a register, as the difference between ``min(D4, B)`` and its
+floor (+inf when the range start is not used or the line does not move the
+position), and compared with zero there. The results sit in registers 123
+(x), 122 (y), 121 (z) and 120 (range) at the end of the program.
 
 Operation list
 --------------
 
 ``scripts/lv_asm.py --ops FILE.json`` writes the scheduled program as a JSON
 object. ``lv_asm.ops()`` returns the same object to Python code. The loop is
-unrolled in the list. Cycle numbers count program cycles from 0 to 2388, and a
+unrolled in the list. Cycle numbers count program cycles from 0 to 2386, and a
 cycle without an entry issues nothing. The keys are these:
 
 - ``t_solve``, ``t_abort``, ``issue_offset`` (3, the cycles from job accept to
@@ -398,18 +494,18 @@ The solver unit testbench compares every ``main_we`` and ``long_we`` write of
 Timing budget
 -------------
 
-The plan gave T_SOLVE at most 2,400 cycles, and T_SOLVE is 2,398. Every record
+The plan gave T_SOLVE at most 2,400 cycles, and T_SOLVE is 2,396. Every record
 must leave at its close plus T_FIX = 20,000 cycles even when eight windows
 close together and eight aborted windows follow them. The solver then works
 through eight solves and eight aborted records in turn, so
-``8 x 2,398 + 8 x 16 = 19,312`` cycles plus the delay from the first close to
-the first job must fit in 20,000, which leaves 688 cycles for that delay.
+``8 x 2,396 + 8 x 16 = 19,296`` cycles plus the delay from the first close to
+the first job must fit in 20,000, which leaves 704 cycles for that delay.
 
 Association hands the first job of a burst to the solver 12 cycles after its
 close, and each later job one cycle after the previous record is taken, so
 the solves run back to back at T_SOLVE + 1 cycles each. Windows of a burst
-close 8 cycles apart. In ``top_close_burst`` and ``top_abort_burst`` the
-eighth solved record is ready 853 cycles before its release, and every record
+close 8 cycles apart, so the eighth solved record is ready 869 cycles before
+its release. In ``top_close_burst`` and ``top_abort_burst`` every record
 leaves exactly at its close plus T_FIX. The aborted records of
 ``top_abort_burst`` follow the solves and leave the same way.
 
@@ -422,29 +518,36 @@ algorithm (``solve_float64``) on the same quantized inputs (Q20.12
 coordinates, Q11.20 range differences from Q20.12 TDOAs at 1500 m/s), and
 with the true target. Fields are 100 m to 1 km across with a height spread of
 2 to 200 m (log uniform), and targets lie inside the field and within 5 m of
-its height range. A fix fails when it is more than 5 mm from the float64 fix,
-when it carries any status bit, or when it is VALID and more than 5 mm from
-the target. The check also solves a mirror-symmetric field.
+its height range. The float64 solve applies the same geometry and ambiguity
+rules in float64. A fix fails when
+
+- it is more than 5 mm from the float64 fix and carries no status bit,
+- its field lies inside the solved geometry and it carries SINGULAR,
+- its field lies inside the solved geometry and it is more than 5 mm from the
+  float64 fix without AMBIGUOUS, or
+- it is VALID, carries no status bit and is more than 5 mm from the target.
+
+The check reports the fixes within 5 mm over all fields and over the fields
+inside the solved geometry, with the count of every status bit. It also
+solves a mirror-symmetric field.
 
 ``make unit-solver-program`` runs 200 fixes (50 with five arrivals) in every
 test run. ``make solver-check`` runs 20,000 (5,000 with five arrivals) and
-takes about 20 minutes on two processes, so it is outside the regular run.
+takes about 5 minutes on two processes, so it is outside the regular run.
 
-============================  =====  ====  ====  ==========  ===========  ======
-run                           fixes  five  seed  worst (mm)  target (mm)  failed
-============================  =====  ====  ====  ==========  ===========  ======
-``make solver-check``         20000  5000  1     3.365       3.838        2
-``make unit-solver-program``  200    50    1     0.052       0.367        0
-============================  =====  ====  ====  ==========  ===========  ======
+============================  =====  ======  ==============  ===============  ========  =========  ==========  ======
+run                           fixes  inside  within 5 mm      inside, 5 mm     SINGULAR  AMBIGUOUS  worst (mm)  failed
+============================  =====  ======  ==============  ===============  ========  =========  ==========  ======
+``make solver-check``         20000  17947   19429           17947            571       105        0.093       0
+``make unit-solver-program``  200    181     196             181              4         0          0.052       0
+============================  =====  ======  ==============  ===============  ========  =========  ==========  ======
 
-The worst figures are those of passing fixes, against float64 and against the
-target. No fix in these runs carried a status bit. Both failures have
-exactly five arrivals in a field about 900 m across with 2 m of height
-spread, where the vertical dilution is several hundred. The plain iterations
-leave the fix 8 to 12 cm from the float64 solution, and the last iteration
-and its second solve bring it to 6.9 mm and 5.8 mm (6.1 mm from the target
-in both), while the float64 solve is within 0.8 mm. These two fixes are the
-known misses of the program, so ``make solver-check`` fails.
+"inside" counts the fields of the solved geometry, and "worst" is the largest
+distance from float64 of a fix without a status bit. Every fix beyond 5 mm in
+these runs carries SINGULAR, and every SINGULAR field lies outside the solved
+geometry. The two fixes that missed 5 mm before the geometry test (6.9 and
+5.8 mm, five arrivals in fields about 900 m across with 2 m of height spread)
+have flatness ``2**-22.1`` and ``2**-21.6`` and are now SINGULAR.
 
 Regenerating the ROM
 --------------------

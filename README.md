@@ -43,7 +43,9 @@ beacon position in binary32 arithmetic with a constant latency. It runs on one
 - A constant-latency solve on a microcoded binary32 engine: Chan's two-step
   weighted least squares, with Chan's closed form for as many equations as
   unknowns as the start when the first step is near singular, then four
-  Gauss-Newton iterations with compensated final residuals.
+  Gauss-Newton iterations with compensated final residuals. Degenerate
+  hydrophone sets are judged by their flatness, the same in every frame, and
+  a fix that another position may fit as well carries AMBIGUOUS.
 - APB4 registers, a 16-record fix queue released at a fixed latency after each
   window closes, and a level interrupt.
 
@@ -110,14 +112,14 @@ printed by `make test`.
 | echo 10 dB stronger and 8 ms later, 255-chip code | direct path reported, 0.034 us | direct path | `make test` (top_multipath_255) |
 | two overlapping 63-chip beacons | 7.1 us worst, every ping reported once | 2 us (timing use case) | `make test` (top_two_beacons) |
 | eight overlapping 511-chip beacons at 192 kS/s | 11.8 us worst, every ping reported, no frame late | 2 us (timing use case), no frame late | `make test-long` (top_realrate_8x511) |
-| fix against the float64 Chan-plus-Taylor solve, assembler check | 200 of 200 fixes, 0.052 mm worst | 5 mm | `make test` (unit_solver_program) |
-| fix against the float64 solve, random fields up to 1 km, 2 to 200 m height spread, 5 to 8 arrivals | 19,998 of 20,000 fixes (5,000 with five arrivals) within 5 mm, 3.37 mm worst of those, none with a status bit | 20,000 of 20,000 | `make solver-check` |
+| fix against the float64 Chan-plus-Taylor solve, assembler check | 196 of 200 fixes within 5 mm, the other 4 SINGULAR and outside the solved geometry; 181 of 181 inside it; 0.052 mm worst without a status bit | 5 mm | `make test` (unit_solver_program) |
+| fix against the float64 solve, random fields up to 1 km, 2 to 200 m height spread, 5 to 8 arrivals | 19,429 of 20,000 fixes (5,000 with five arrivals) within 5 mm, the other 571 SINGULAR and outside the solved geometry; 17,947 of 17,947 inside it, 105 of them AMBIGUOUS; 0.093 mm worst without a status bit, none beyond 5 mm without one | 20,000 of 20,000 | `make solver-check` |
 | solver RTL against the model, engine write by engine write | 60 of 60 jobs, including former failures, near-singular five-arrival, coplanar, collinear and ring-centre cases | all | `make test` (unit_solve) |
 | binary32 operations equal to softfloatpy | 227,015 of 227,015 vectors, and every engine operation of every solve in the top-level cases | all | `make test` (unit_fpe, trace check of every top case) |
 | fix records equal to the model, bit for bit | every record of every case | all | `make test` |
 | close of a window (its job queued in association) to the first beat of its record, measured by the testbench at the job queue | 20,000 cycles for every record, good, failed or aborted, also in close and abort bursts | constant, at most 20,000 | `make test` (latency check of every top case) |
 | handshake of the closing frame to the first beat of the record | 20,556 cycles at 192 kS/s with 63-chip codes; 22,241 to 36,548 under input backpressure, growing with code length | at most 20,000 | `make test-long` (top_latency_real), `make test` |
-| solve latency T_SOLVE | 2,398 cycles, constant | at most 2,400 | `make test` (unit_solver_program) |
+| solve latency T_SOLVE | 2,396 cycles, constant | at most 2,400 | `make test` (unit_solver_program) |
 | correlator, one channel-sample at 511 chips | 2,045 cycles | at most 2,048 | `make test` (unit_corr) |
 | detector, cycles per update | 16.0 | 32 | `make test` (unit_detect_full) |
 | line and branch coverage of the RTL, generated tables excluded | 99.7 % of 4,276 lines, 99.7 % of 4,118 branches | 90 % | `make coverage` |
@@ -158,16 +160,22 @@ other check of that test still fails the run.
   and 22,241 (63 chips) to 36,548 cycles (511 chips) later under input
   backpressure, because T_FIX counts from the close in association. While the sink stalls and the job
   queue is full, a close waits for room without bound.
-- make solver-check misses 2 of 20,000 fixes (6.9 and 5.8 mm from float64,
-  five arrivals in a 900 m field with 2 m of height spread). A third
-  compensated solve would cost about 120 cycles, past the solve budget.
-- The SINGULAR test compares each pivot with its own diagonal, so it is not
-  invariant under rotation. A 2 m field tilted by 10 to 30 degrees is flagged
-  in 1.5 to 13 % of fixes, and a nearly flat field with 2 cm of height spread
-  is never flagged. Of 300 targets placed 1 um to 1 m off the singular
-  surface of five-arrival geometry, 8 give fixes 0.6 to 5 m off, 7 of them
-  with DIVERGED and NEG_RADICAND but still VALID and one with no status bit.
-  This is wrong data, so a release needs it fixed.
+- Hydrophone sets flatter than the SINGULAR threshold (flatness 2**-19, an
+  out-of-plane spread below 1/724 of the extent) are not solved. In make
+  solver-check that is 571 of 20,000 fields (285 with five arrivals), 446 of
+  them with 4 m of height spread or less, most across 500 m to 1 km, which the
+  solver placed within 7 mm of float64 before the rule. The solved geometry,
+  where a fix is guaranteed, starts at flatness 2**-17, so fields between the
+  two may be flagged or not. The other 1,482 fields there were solved within
+  5 mm.
+- That every exactly coplanar or collinear set is SINGULAR rests on the
+  roundings that occur in the geometry test (14u at most in an adversarial
+  search), not on its worst-case bound (79u for eight hydrophones), which lies
+  above the threshold of 32u.
+- Targets near the surface on which a five-arrival solve is singular carry
+  AMBIGUOUS, which leaves VALID set. The reported fix may then be the wrong
+  root, metres to hundreds of metres off. In make solver-check 105 of the
+  20,000 fixes carry it, all within 5 mm of float64.
 - top_diverged was built for the earlier solver and its scene no longer
   diverges. A DIVERGED record with its Chan fix is checked bit-exact in
   top_backpressure_stall.
