@@ -1339,11 +1339,13 @@ def check_one(doc, seed, number, five):
     ref = np.array(job["ref"]) / 4096.0
     solved = solve_float64(rel, d, job["count"])
     present = [r for j, r in enumerate(rel) if j == 0 or any(r)]
-    flags = [key for key in STATUS_KEYS if got[key]]
+    valid = not got["singular"] and not got["nonfinite"]
+
+    # Keep AMBIGUOUS only beside a fix, as the record does
+    flags = [key for key in STATUS_KEYS if got[key] and (valid or key != "ambiguous")]
     fix = solved.get("fix")
     return {"number": number, "arrivals": arrivals, "spread": spread, "width": width,
-            "flat": flatness(present), "flags": flags,
-            "valid": not got["singular"] and not got["nonfinite"],
+            "flat": flatness(present), "flags": flags, "valid": valid,
             "to_float64": float(np.linalg.norm(pos - (fix + ref))) if fix is not None else math.inf,
             "to_truth": float(np.linalg.norm(pos - target)),
             "float64_truth": float(np.linalg.norm(fix + ref - target)) if fix is not None else math.inf}
