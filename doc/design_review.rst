@@ -133,7 +133,7 @@ that plan. The ids below belong to that review.
    * - V1
      - A 1 km field with 2 m of height spread has a vertical dilution of about 370 with five arrivals, so the plain binary32 iterations leave the fix centimetres off, and the single last step from there kept an error quadratic in the step.
      - high
-     - The last iteration already forms compensated residuals from exact inputs. Its expanded residuals now feed a second solve with the same adjugate, which removes the quadratic error. T_SOLVE is 2,398. The fixes that still miss are listed under Accuracy in the solver specification.
+     - The last iteration already forms compensated residuals from exact inputs. Its expanded residuals now feed a second solve with the same adjugate, which removes the quadratic error. T_SOLVE stays within 2,400 (2,396 after the geometry rule review). The fixes that still miss are listed under Accuracy in the solver specification.
      - ``make solver-check``, ``unit_solver_program``
    * - V2
      - A fourth step-1 pivot of exactly 0 (a ring of hydrophones with the target at its centre, or about 2 in 10,000 five-arrival targets) turned theta and the whole range start into NaN.
@@ -158,7 +158,7 @@ that plan. The ids below belong to that review.
    * - V6
      - The second solve of V1 costs cycles on top of the range start, and the plan did not say how the close processing is spent when eight windows close at once.
      - medium
-     - T_SOLVE is 2,398, inside the 2,400 of the plan. Eight solves and eight aborted records take 19,312 cycles, which leaves 688 cycles of T_FIX for the delay from the first close to its job.
+     - T_SOLVE is 2,396 (2,398 before the geometry rule review), inside the 2,400 of the plan. Eight solves and eight aborted records take 19,296 cycles, which leaves 704 cycles of T_FIX for the delay from the first close to its job.
      - ``top_close_burst``, ``top_abort_burst``
    * - V7
      - The requirements report the Chan fix when Taylor diverges, but the plan reported the range start in that case.
