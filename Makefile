@@ -170,9 +170,9 @@ unit-solve:
 	$(BUILD)/solve/obj/Vtb +stim=$(BUILD)/solve/stim.txt +expect=$(BUILD)/solve/expect.txt \
 		+verilator+rand+reset+2 $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/solve.dat)
 
-# Random fixes through the operation list, outside continuous integration
+# Random, moved and near-singular fields through the operation list, outside continuous integration
 solver-check:
-	$(PYTHON) scripts/lv_asm.py --check --fixes 20000 --five 5000 --jobs $(JOBS)
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.solver_study --fixes 20000 --five 5000 --near 1200 --jobs $(JOBS)
 
 .PHONY: unit-assoc-full unit-assoc-proof
 unit-assoc-full unit-assoc-proof: unit-assoc-%:

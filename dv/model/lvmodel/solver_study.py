@@ -1,0 +1,617 @@
+# Solver studies over random, moved and near-singular fields
+
+import argparse
+import math
+import multiprocessing
+import sys
+import time
+
+import numpy as np
+
+from . import solver
+
+LIMIT = 0.005
+FRAC = 4096
+SPEED = 1500.0
+RATE = 192000.0
+SCALE = (1500 * 65536 * 2**25 + 192000) // 384000
+CHANNELS = 8
+FRAMES = ("original", "translated", "rotated", "reference")
+CHUNK = 100
+SAMPLE = 41
+
+# Solved geometry: smallest eigenvalue of the centred moment matrix over its trace
+SOLVED_FLATNESS = 2.0**-18
+
+
+# Batched binary32 engine
+#
+# Steps one operation list over many jobs at once with NumPy. Add, multiply, divide and square root
+# of binary32 arrays round exactly as softfloat does. FMA rounds the exact float64 sum to odd before
+# the cast to binary32, which avoids double rounding. Every NaN result is the default NaN, as in
+# softfloatpy. The study still steps flagged, failing and sampled jobs through the model to check it.
+
+DEFAULT_NAN = np.uint32(0x7FC00000)
+SIGN = np.uint32(0x80000000)
+
+
+def _f32(bits):
+    return bits.view(np.float32)
+
+
+def _bits(values):
+    bits = np.asarray(values, dtype=np.float32).view(np.uint32).copy()
+    bits[np.isnan(values)] = DEFAULT_NAN
+    return bits
+
+
+def _fma(a, b, c):
+    product = _f32(a).astype(np.float64) * _f32(b).astype(np.float64)
+    addend = _f32(c).astype(np.float64)
+    total = product + addend
+
+    # Round the float64 sum to odd with its exact error from TwoSum
+    back = total - product
+    error = (product - (total - back)) + (addend - back)
+    finite = np.isfinite(total)
+    raw = total.view(np.int64).copy()
+    inexact = finite & (error != 0.0) & ((raw & 1) == 0)
+    away = (error > 0.0) == (total > 0.0)
+    raw[inexact] += np.where(away[inexact], 1, -1)
+    return _bits(raw.view(np.float64).astype(np.float32))
+
+
+def run_batch(document, ext_values, count):
+    """Results and predicates of `count` jobs; ext_values(kind, index) returns one int per job."""
+    regs = np.zeros((solver.REGISTERS, count), dtype=np.uint32)
+    preds = np.zeros((solver.PREDICATES, count), dtype=bool)
+    pending = {}
+    cache = {}
+    with np.errstate(all="ignore"):
+        for entry in sorted(document["cycles"], key=lambda item: item["cycle"]):
+            cycle = entry["cycle"]
+            for when in sorted(t for t in pending if t <= cycle):
+                for kind, target, value in pending.pop(when):
+                    (regs if kind == "reg" else preds)[target] = value
+            main = entry.get("main")
+            if main is not None and main["op"] != "NOP":
+                name = main["op"]
+                a, b, c = regs[main["src_a"]], regs[main["src_b"]], regs[main["src_c"]]
+                a_in = a ^ SIGN if main["neg_a"] else a
+                if name in ("CVT", "LDX"):
+                    key = (main["ext"]["kind"], main["ext"]["index"])
+                    if key not in cache:
+                        cache[key] = np.array(ext_values(*key), dtype=np.int64)
+                    ext = cache[key]
+                if name == "FMA":
+                    result = _fma(a_in, b, c ^ SIGN if main["neg_c"] else c)
+                elif name == "ADD":
+                    result = _bits(_f32(a_in) + _f32(b ^ SIGN if main["neg_c"] else b))
+                elif name == "MUL":
+                    result = _bits(_f32(a_in) * _f32(b))
+                elif name == "CVT":
+                    signed = (ext & 0xFFFFFFFF).astype(np.uint32).view(np.int32)
+                    result = _bits(signed.astype(np.float64).astype(np.float32) * np.float32(2.0 ** -main["scale"]))
+                elif name == "LDX":
+                    result = (ext & 0xFFFFFFFF).astype(np.uint32)
+                elif name == "CMP":
+                    kind = main["cmp"]
+                    if kind == "LT":
+                        flag = _f32(a) < _f32(b)
+                    elif kind == "LE":
+                        flag = _f32(a) <= _f32(b)
+                    elif kind == "EQ":
+                        flag = _f32(a) == _f32(b)
+                    else:
+                        flag = (a & np.uint32(0x7F800000)) == np.uint32(0x7F800000)
+                    if main["sticky"]:
+                        flag = flag | preds[main["pred"]]
+                    pending.setdefault(cycle + solver.MAIN_LATENCY, []).append(("pred", main["pred"], flag))
+                    result = None
+                elif name == "SEL":
+                    result = np.where(preds[main["pred"]], a, b)
+                elif name == "ABS":
+                    result = a & ~SIGN
+                elif name == "NEG":
+                    result = a ^ SIGN
+                elif name == "CPYS":
+                    result = (a & ~SIGN) | (b & SIGN)
+                elif name == "MOV":
+                    result = a.copy()
+                else:
+                    raise ValueError(f"unknown main operation {name}")
+                if result is not None:
+                    pending.setdefault(cycle + solver.MAIN_LATENCY, []).append(("reg", main["dst"], result))
+            long = entry.get("long")
+            if long is not None and long["op"] != "NOP":
+                a = _f32(regs[long["src_a"]])
+                if long["op"] == "DIV":
+                    result = _bits(a / _f32(regs[long["src_b"]]))
+                elif long["op"] == "SQRT":
+                    result = _bits(np.sqrt(a))
+                else:
+                    raise ValueError(f"unknown long operation {long['op']}")
+                pending.setdefault(cycle + solver.LONG_LATENCY, []).append(("reg", long["dst"], result))
+        for when in sorted(pending):
+            for kind, target, value in pending.pop(when):
+                (regs if kind == "reg" else preds)[target] = value
+    return regs, preds
+
+
+def solve_batch(items):
+    """Binary32 results of many (coords, job) pairs, in the form solver.solve_binary32 gives."""
+    document = solver.operation_list()
+    sources = [solver.ext_source(job, Bank([[int(v) for v in row] for row in coords]), document)
+               for coords, job in items]
+    regs, preds = run_batch(document, lambda kind, index: [source(kind, index) for source in sources],
+                            len(items))
+    out = []
+    for k in range(len(items)):
+        got = {key: int(regs[register, k]) for key, register in document["result_regs"].items()}
+        got["flags"] = [name for key, name in (("singular", "SINGULAR"), ("ambiguous", "AMBIGUOUS"),
+                                               ("neg_radicand", "NEG_RADICAND"), ("diverged", "DIVERGED"),
+                                               ("nonfinite", "NONFINITE"))
+                        if key in document["preds"] and preds[document["preds"][key], k]]
+        out.append(got)
+    return out
+
+
+class Bank:
+    def __init__(self, geom):
+        self.geom = geom
+
+
+def make_job(coords, present, target, ref=None):
+    # Quantize TDOAs to Q20.12 samples and scale them to Q11.20 metres as association does
+    dist = np.linalg.norm(coords / FRAC - target, axis=1)
+    if ref is None:
+        ref = min(present, key=lambda ch: dist[ch])
+    diffs = [0] * CHANNELS
+    for ch in present:
+        dt = int(round((dist[ch] - dist[ref]) / SPEED * RATE * FRAC))
+        diffs[ch] = (dt * SCALE + 2**31) >> 32
+    return {"ref_ch": int(ref), "mask": sum(1 << ch for ch in present), "count": len(present),
+            "range_diff": diffs}
+
+
+def geometry(coords, present):
+    """Spread of the hydrophones that take part, from their centred moment matrix in exact integers."""
+    points = [[int(v) for v in coords[ch]] for ch in present]
+    count = len(points)
+    sums = [sum(p[k] for p in points) for k in range(3)]
+    moment = [[count * sum(p[i] * p[j] for p in points) - sums[i] * sums[j] for j in range(3)]
+              for i in range(3)]
+    det = (moment[0][0] * (moment[1][1] * moment[2][2] - moment[1][2] * moment[2][1])
+           - moment[0][1] * (moment[1][0] * moment[2][2] - moment[1][2] * moment[2][0])
+           + moment[0][2] * (moment[1][0] * moment[2][1] - moment[1][1] * moment[2][0]))
+    minors = [moment[i][k] * moment[j][l] - moment[i][l] * moment[j][k]
+              for i in range(3) for j in range(i + 1, 3) for k in range(3) for l in range(k + 1, 3)]
+    values = np.linalg.eigvalsh(np.array(moment, dtype=float))
+    flatness = max(values[0], 0.0) / max(sum(moment[k][k] for k in range(3)), 1)
+    if not any(minors):
+        kind = "collinear"
+    elif det == 0:
+        kind = "coplanar"
+    elif flatness >= SOLVED_FLATNESS:
+        kind = "solved"
+    else:
+        kind = "band"
+    return {"kind": kind, "flatness": flatness}
+
+
+def evaluate(coords, job, target, got, check=False):
+    """Compare one binary32 result with the float64 solve and the target."""
+    bank = Bank([[int(v) for v in row] for row in coords])
+    positions, diffs = solver.job_inputs(job, bank)
+    reference = solver.reference_solve(positions, job["mask"], job["ref_ch"], diffs)
+    fix = np.array([solver.bits_to_float(got[key]) for key in ("x", "y", "z")])
+    to_float64 = math.inf if reference.get("fix") is None else float(np.linalg.norm(fix - reference["fix"]))
+    far = not to_float64 <= LIMIT or not float(np.linalg.norm(fix - target)) <= LIMIT
+
+    # Step flagged, distant and sampled jobs through the model, which decides when the two differ
+    mismatch = False
+    checked = bool(check or got["flags"] or far)
+    if checked:
+        model = solver.solve_binary32(job, bank)
+        mismatch = (any(model[key] != got[key] for key in ("x", "y", "z", "range"))
+                    or set(model["flags"]) != set(got["flags"]))
+        got = model
+        fix = np.array([solver.bits_to_float(got[key]) for key in ("x", "y", "z")])
+        to_float64 = math.inf if reference.get("fix") is None else float(np.linalg.norm(fix - reference["fix"]))
+    flags = list(got["flags"])
+    float64_truth = math.inf if reference.get("fix") is None else float(np.linalg.norm(reference["fix"] - target))
+    float64_flags = [name for key, name in (("singular", "SINGULAR"), ("ambiguous", "AMBIGUOUS"),
+                                            ("neg_radicand", "NEG_RADICAND"), ("diverged", "DIVERGED"))
+                     if reference.get(key)]
+    return {"flags": flags, "singular": "SINGULAR" in flags,
+            "valid": "SINGULAR" not in flags and "NONFINITE" not in flags,
+            "to_float64": to_float64, "to_truth": float(np.linalg.norm(fix - target)),
+            "float64_truth": float64_truth, "float64_flags": float64_flags, "ref_ch": job["ref_ch"],
+            "checked": checked, "mismatch": mismatch}
+
+
+def solve(coords, job, target):
+    # One job through the model alone
+    bank = Bank([[int(v) for v in row] for row in coords])
+    return evaluate(coords, job, target, solver.solve_binary32(job, bank))
+
+
+def rotation(axis, angle):
+    axis = np.asarray(axis, dtype=float) / np.linalg.norm(axis)
+    cross = np.array([[0.0, -axis[2], axis[1]], [axis[2], 0.0, -axis[0]], [-axis[1], axis[0], 0.0]])
+    return np.eye(3) + math.sin(angle) * cross + (1.0 - math.cos(angle)) * cross @ cross
+
+
+def random_axis(rng):
+    axis = rng.normal(size=3)
+    return axis / np.linalg.norm(axis)
+
+
+def original_field(asm, seed, number, five):
+    # Same draws as the assembler's accuracy check, so the fields are the same
+    rng = np.random.default_rng([seed, number])
+    spread = float(np.exp(rng.uniform(np.log(2.0), np.log(200.0))))
+    width = float(rng.uniform(100.0, 1000.0))
+    arrivals = 5 if number < five else int(rng.integers(6, 9))
+    packed, target = asm.make_job(rng, spread, arrivals, width)
+
+    # Unpack its slots as channels with the reference on channel 0
+    base = np.array(packed["ref"], dtype=np.int64)
+    coords = np.tile(base, (CHANNELS, 1))
+    present = [0]
+    for slot in range(1, CHANNELS):
+        if any(packed["rel"][slot]):
+            present.append(slot)
+            coords[slot] = base + np.array(packed["rel"][slot], dtype=np.int64)
+    job = {"ref_ch": 0, "mask": sum(1 << ch for ch in present), "count": packed["count"],
+           "range_diff": [int(v) for v in packed["d"]]}
+    return {"coords": coords, "present": present, "target": target, "job": job, "spread": spread,
+            "width": width, "arrivals": arrivals}
+
+
+def moved_frame(field, frame, rng):
+    coords, present, target = field["coords"], field["present"], field["target"]
+    positions = coords / FRAC
+    if frame == "reference":
+        ref = field["job"]["ref_ch"]
+        other = int(rng.choice([ch for ch in present if ch != ref]))
+        return coords, make_job(coords, present, target, other), target
+    if frame == "translated":
+        shift = rng.uniform(-4000.0, 4000.0, 3)
+        moved = positions + shift
+        target = target + shift
+    else:
+        turn = rotation(random_axis(rng), rng.uniform(0.0, 2 * math.pi))
+        centre = positions[present].mean(axis=0)
+        moved = centre + (positions - centre) @ turn.T
+        target = centre + (target - centre) @ turn.T
+    coords = np.round(moved * FRAC).astype(np.int64)
+    return coords, make_job(coords, present, target), target
+
+
+def study_fields(asm, seed, numbers, five):
+    # Build every frame of every field, solve them as one batch, then judge each one
+    plans = []
+    for number in numbers:
+        field = original_field(asm, seed, number, five)
+        rng = np.random.default_rng([seed, number, 1])
+        frames = {}
+        for frame in FRAMES:
+            if frame == "original":
+                frames[frame] = (field["coords"], field["job"], field["target"])
+            else:
+                frames[frame] = moved_frame(field, frame, rng)
+        plans.append((number, field, frames))
+    results = solve_batch([(coords, job) for _, _, frames in plans for coords, job, _ in frames.values()])
+    out = []
+    index = 0
+    for number, field, frames in plans:
+        item = {"number": number, "arrivals": field["arrivals"], "spread": field["spread"],
+                "width": field["width"], "frames": {}}
+        for position, (frame, (coords, job, target)) in enumerate(frames.items()):
+            sampled = (number * len(FRAMES) + position) % SAMPLE == 0
+            result = evaluate(coords, job, target, results[index], check=sampled)
+            result.update(geometry(coords, field["present"]))
+            item["frames"][frame] = result
+            index += 1
+        kinds = {result["kind"] for result in item["frames"].values()}
+        item["kind"] = kinds.pop() if len(kinds) == 1 else "band"
+        out.append(item)
+    return out
+
+
+def singular_function(positions, present, target):
+    # Determinant of the five-arrival step-1 rows, zero where the fourth pivot vanishes
+    dist = np.linalg.norm(positions - target, axis=1)
+    ref = min(present, key=lambda ch: dist[ch])
+    others = [ch for ch in present if ch != ref]
+    rows = np.column_stack([positions[others] - positions[ref], dist[others] - dist[ref]])
+    return float(np.linalg.det(rows)), ref
+
+
+def near_singular_target(seed, number):
+    rng = np.random.default_rng([seed, 7, number])
+    while True:
+        item = near_singular_attempt(rng)
+        if item is not None:
+            return item
+
+
+def near_singular_attempt(rng, chords=30):
+    spread = float(np.exp(rng.uniform(np.log(2.0), np.log(200.0))))
+    width = float(rng.uniform(100.0, 1000.0))
+    base = rng.uniform(-40.0, -5.0)
+    local = np.column_stack([rng.uniform(0.0, width, (CHANNELS, 2)), base - rng.uniform(0.0, spread, CHANNELS)])
+    present = sorted(int(ch) for ch in rng.choice(CHANNELS, 5, replace=False))
+
+    # Tilt about a horizontal axis, then turn about the vertical
+    tilt = float(rng.uniform(0.0, 0.5 * math.pi))
+    heading = float(rng.uniform(0.0, 2 * math.pi))
+    azimuth = rng.uniform(0.0, 2 * math.pi)
+    turn = rotation([0.0, 0.0, 1.0], heading) @ rotation([math.cos(azimuth), math.sin(azimuth), 0.0], tilt)
+    centre = local[present].mean(axis=0)
+    origin = np.array([*rng.uniform(-500.0, 500.0, 2), 0.0])
+
+    def place(points):
+        return centre + (points - centre) @ turn.T + origin
+
+    coords = np.round(place(local) * FRAC).astype(np.int64)
+    positions = coords / FRAC
+    low_box = np.array([0.1 * width, 0.1 * width, base - spread - 5.0])
+    high_box = np.array([0.9 * width, 0.9 * width, base + 5.0])
+
+    # Find a sign change of the determinant along a random chord, then bisect it
+    for _ in range(chords):
+        start = rng.uniform(low_box, high_box)
+        direction = random_axis(rng)
+        steps = np.linspace(-0.4 * width, 0.4 * width, 41)
+        points = [start + s * direction for s in steps]
+        points = [p for p in points if np.all(p >= low_box) and np.all(p <= high_box)]
+        values = [singular_function(positions, present, place(p)) for p in points]
+        pairs = [k for k in range(len(values) - 1)
+                 if values[k][1] == values[k + 1][1] and values[k][0] * values[k + 1][0] < 0.0]
+        if not pairs:
+            continue
+        k = pairs[int(rng.integers(0, len(pairs)))]
+        low, high = place(points[k]), place(points[k + 1])
+        f_low, ref = values[k]
+        for _ in range(100):
+            middle = 0.5 * (low + high)
+            f_middle, r_middle = singular_function(positions, present, middle)
+            if r_middle != ref:
+                break
+            if (f_middle < 0.0) == (f_low < 0.0):
+                low = middle
+            else:
+                high = middle
+        else:
+            surface = 0.5 * (low + high)
+            step = 1e-3
+            gradient = np.array([
+                singular_function(positions, present, surface + step * e)[0]
+                - singular_function(positions, present, surface - step * e)[0] for e in np.eye(3)]) / (2 * step)
+            normal = gradient / np.linalg.norm(gradient)
+            offset = float(10.0 ** rng.uniform(-6.0, 0.0)) * float(rng.choice([-1.0, 1.0]))
+            target = surface + offset * normal
+            if singular_function(positions, present, target)[1] != ref:
+                continue
+            return {"coords": coords, "present": present, "target": target, "offset": offset,
+                    "tilt": math.degrees(tilt), "heading": math.degrees(heading), "spread": spread,
+                    "width": width}
+    return None
+
+
+def study_near(seed, numbers):
+    items = [near_singular_target(seed, number) for number in numbers]
+    jobs = [make_job(item["coords"], item["present"], item["target"]) for item in items]
+    results = solve_batch([(item["coords"], job) for item, job in zip(items, jobs)])
+    out = []
+    for number, item, job, got in zip(numbers, items, jobs, results):
+        result = evaluate(item["coords"], job, item["target"], got, check=number % SAMPLE == 0)
+        result.update(geometry(item["coords"], item["present"]))
+        result.update(number=number, offset=item["offset"], tilt=item["tilt"], heading=item["heading"],
+                      spread=item["spread"], width=item["width"])
+        out.append(result)
+    return out
+
+
+def _field_chunk(args):
+    seed, numbers, five = args
+    return study_fields(solver.assembler(), seed, numbers, five)
+
+
+def _near_chunk(args):
+    seed, numbers = args
+    return study_near(seed, numbers)
+
+
+def symmetric_field(asm):
+    packed, target = asm.symmetric_job()
+    base = np.array(packed["ref"], dtype=np.int64)
+    coords = np.array([base + np.array(rel, dtype=np.int64) for rel in packed["rel"]])
+    job = {"ref_ch": 0, "mask": 0xFF, "count": 8, "range_diff": [int(v) for v in packed["d"]]}
+    return solve(coords, job, target)
+
+
+def millimetres(value):
+    return f"{value * 1000:.3f} mm" if math.isfinite(value) else "no float64 fix"
+
+
+def describe(result):
+    flags = " ".join(result["flags"]) or "no status bit"
+    return (f"{flags}, {millimetres(result['to_float64'])} from float64, "
+            f"{millimetres(result['to_truth'])} from the target (float64 {millimetres(result['float64_truth'])}), "
+            f"flatness 2**{math.log2(result['flatness']) if result['flatness'] > 0 else -math.inf:.1f}")
+
+
+def unflagged_miss(result):
+    # A float64 solve without a fix gives no distance, and the target decides alone
+    return not result["flags"] and math.isfinite(result["to_float64"]) and not result["to_float64"] <= LIMIT
+
+
+def wrong_valid(result):
+    return not result["flags"] and not result["to_truth"] <= LIMIT
+
+
+def check_fail(result):
+    # The accuracy check's own criteria on the original frame
+    return (not result["to_float64"] <= LIMIT or bool(result["flags"])
+            or (result["valid"] and not result["to_truth"] <= LIMIT))
+
+
+def run_fields(seed, fixes, five, jobs):
+    asm = solver.assembler()
+    chunks = [(seed, list(range(k, min(k + CHUNK, fixes))), five) for k in range(0, fixes, CHUNK)]
+    fields = []
+    started = time.time()
+    with multiprocessing.Pool(max(1, jobs)) as pool:
+        for part in pool.imap(_field_chunk, chunks):
+            fields.extend(part)
+            for item in part:
+                for frame, result in item["frames"].items():
+                    if frame == "original" and check_fail(result):
+                        print(f"study: miss, field {item['number']} original, {item['arrivals']} arrivals, "
+                              f"{item['width']:.0f} m, {item['spread']:.1f} m spread: {describe(result)}", flush=True)
+                    elif unflagged_miss(result) or wrong_valid(result):
+                        print(f"study: FAIL field {item['number']} {frame}, {item['arrivals']} arrivals, "
+                              f"{item['width']:.0f} m, {item['spread']:.1f} m spread: {describe(result)}", flush=True)
+            print(f"study: {len(fields)} of {fixes} random fields in {len(FRAMES)} frames, "
+                  f"{time.time() - started:.0f} s", flush=True)
+    symmetric = symmetric_field(asm)
+    return fields, symmetric
+
+
+def run_near(seed, count, jobs):
+    chunks = [(seed, list(range(k, min(k + CHUNK // 4, count)))) for k in range(0, count, CHUNK // 4)]
+    results = []
+    started = time.time()
+    with multiprocessing.Pool(max(1, jobs)) as pool:
+        for part in pool.imap(_near_chunk, chunks):
+            results.extend(part)
+            for item in part:
+                distant = math.isfinite(item["to_float64"]) and item["to_float64"] > LIMIT
+                if unflagged_miss(item) or wrong_valid(item) or distant:
+                    state = "FAIL" if unflagged_miss(item) or wrong_valid(item) else "flagged"
+                    print(f"study: {state} near-singular target {item['number']}, {item['offset']:+.2e} m off, "
+                          f"tilt {item['tilt']:.1f} deg, {item['width']:.0f} m, {item['spread']:.1f} m spread: "
+                          f"{describe(item)}", flush=True)
+            print(f"study: {len(results)} of {count} near-singular targets, {time.time() - started:.0f} s",
+                  flush=True)
+    return results
+
+
+def summarize(fields, symmetric, near):
+    failures = 0
+
+    # Batched engine against the model
+    every = [result for item in fields for result in item["frames"].values()] + list(near)
+    checked = sum(1 for result in every if result["checked"])
+    mismatched = sum(1 for result in every if result["mismatch"])
+    print(f"study: {checked} of {len(every)} fixes also stepped through the model, {mismatched} differ from the "
+          f"batched engine")
+    failures += mismatched
+
+    # Accuracy check of the original fields
+    original = [item["frames"]["original"] for item in fields]
+    solved = [item["frames"]["original"] for item in fields if item["kind"] == "solved"]
+    five = sum(1 for item in fields if item["arrivals"] == 5)
+    kinds = {kind: sum(1 for item in fields if item["kind"] == kind)
+             for kind in ("solved", "band", "coplanar", "collinear")}
+    print(f"study: random fields {len(fields)}, {five} with exactly five arrivals, {kinds['solved']} inside the "
+          f"solved geometry, {kinds['band']} in the band, {kinds['coplanar'] + kinds['collinear']} degenerate")
+    for name, group in (("over all fields", original), ("inside the solved geometry", solved)):
+        missed = sum(1 for result in group if check_fail(result))
+        far = sum(1 for result in group if not result["to_float64"] <= LIMIT)
+        flagged = sum(1 for result in group if result["flags"])
+        wrong = sum(1 for result in group if result["valid"] and not result["to_truth"] <= LIMIT)
+        passing = [result for result in group if not check_fail(result)]
+        worst = max((result["to_float64"] for result in passing), default=0.0)
+        worst_truth = max((result["to_truth"] for result in passing), default=0.0)
+        print(f"study: 5 mm count {name}: {len(group) - missed} of {len(group)} pass, {far} more than 5 mm from "
+              f"float64, {flagged} with a status bit, {wrong} VALID more than 5 mm from the target, worst passing "
+              f"{worst * 1000:.3f} mm from float64, {worst_truth * 1000:.3f} mm from the target")
+    failures += sum(1 for result in original if check_fail(result))
+    symmetric_ok = not check_fail(symmetric)
+    print(f"study: symmetric field {millimetres(symmetric['to_truth'])} from the target, "
+          f"flags {' '.join(symmetric['flags']) or 'none'}" + ("" if symmetric_ok else ", FAIL"))
+    failures += 0 if symmetric_ok else 1
+
+    # Every frame of every field
+    for frame in FRAMES:
+        group = [item["frames"][frame] for item in fields]
+        with_bits = sum(1 for result in group if result["flags"] and not result["to_float64"] <= LIMIT)
+        without = sum(1 for result in group if unflagged_miss(result))
+        wrong = sum(1 for result in group if wrong_valid(result))
+        print(f"study: {frame} frame, fixes beyond 5 mm from float64: {with_bits} with a status bit, {without} "
+              f"without; {wrong} with no status bit beyond 5 mm from the target")
+        if frame != "original":
+            failures += without + wrong
+
+    # SINGULAR inside the solved geometry, and missing on degenerate sets
+    flagged = [(item, frame) for item in fields if item["kind"] == "solved"
+               for frame, result in item["frames"].items() if result["singular"]]
+    for item, frame in flagged:
+        print(f"study: FAIL field {item['number']} {frame} inside the solved geometry is SINGULAR: "
+              f"{describe(item['frames'][frame])}")
+    missed = [(item, frame) for item in fields for frame, result in item["frames"].items()
+              if result["kind"] in ("coplanar", "collinear") and not result["singular"]]
+    print(f"study: SINGULAR fixes inside the solved geometry: {len(flagged)} over all frames; "
+          f"degenerate fixes without SINGULAR: {len(missed)}")
+    failures += len(flagged) + len(missed)
+
+    # SINGULAR decisions that follow the frame
+    changed = [item for item in fields if item["kind"] != "band"
+               and len({result["singular"] for result in item["frames"].values()}) > 1]
+    for item in changed:
+        decisions = ", ".join(f"{frame} {int(result['singular'])}" for frame, result in item["frames"].items())
+        print(f"study: FAIL field {item['number']} ({item['kind']}) SINGULAR changes with the frame: {decisions}")
+    band_changed = sum(1 for item in fields if item["kind"] == "band"
+                       and len({result["singular"] for result in item["frames"].values()}) > 1)
+    print(f"study: SINGULAR decisions that change with the frame: {len(changed)} outside the band, "
+          f"{band_changed} in the band")
+    failures += len(changed)
+
+    # Near-singular targets
+    if near:
+        kinds = {kind: sum(1 for item in near if item["kind"] == kind) for kind in ("solved", "band")}
+        with_bits = sum(1 for item in near if item["flags"] and not item["to_float64"] <= LIMIT)
+        without = sum(1 for item in near if unflagged_miss(item))
+        wrong = sum(1 for item in near if wrong_valid(item))
+        counts = {name: sum(1 for item in near if name in item["flags"])
+                  for name in ("SINGULAR", "AMBIGUOUS", "NEG_RADICAND", "DIVERGED", "NONFINITE")}
+        singular = [item for item in near if item["kind"] == "solved" and item["singular"]]
+        worst = max((item["to_float64"] for item in near if not item["flags"] and math.isfinite(item["to_float64"])),
+                    default=0.0)
+        print(f"study: near-singular targets {len(near)}, {kinds['solved']} inside the solved geometry, "
+              f"{kinds['band']} in the band")
+        print(f"study: near-singular fixes beyond 5 mm from float64: {with_bits} with a status bit, {without} "
+              f"without; {wrong} with no status bit beyond 5 mm from the target")
+        print("study: near-singular status bits: " + ", ".join(f"{name} {count}" for name, count in counts.items())
+              + f"; worst fix without a status bit {millimetres(worst)} from float64")
+        print(f"study: near-singular fixes inside the solved geometry that are SINGULAR: {len(singular)}")
+        lone = sum(1 for item in near if not item["flags"] and not math.isfinite(item["to_float64"]))
+        print(f"study: near-singular fixes without a status bit where float64 gives no fix: {lone}")
+        failures += without + wrong + len(singular)
+    return failures
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Solve random, moved and near-singular fields through the "
+                                     "solver program and compare them with float64.")
+    parser.add_argument("--fixes", type=int, default=20000, help="random fields")
+    parser.add_argument("--five", type=int, default=5000, help="random fields with exactly five arrivals")
+    parser.add_argument("--near", type=int, default=1200, help="targets near the five-arrival singular surface")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=1)
+    args = parser.parse_args(argv)
+    print(f"study: {args.fixes} random fields in {len(FRAMES)} frames, {args.near} near-singular targets, "
+          f"{args.jobs} processes", flush=True)
+    fields, symmetric = run_fields(args.seed, args.fixes, args.five, args.jobs)
+    near = run_near(args.seed, args.near, args.jobs) if args.near else []
+    failures = summarize(fields, symmetric, near)
+    print(f"study: {'PASS' if failures == 0 else 'FAIL'}, {failures} failed")
+    return 0 if failures == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

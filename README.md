@@ -69,7 +69,7 @@ make formal         # SymbiYosys proofs at the proof parameters
 make coverage       # the same tests with line, branch and cover-point coverage
 make mutants        # planted faults in every unit against their named tests
 make test-long      # top-level cases that take tens of minutes
-make solver-check   # 20,000 random fixes through the solver's operation list
+make solver-check   # random, moved and near-singular fields through the solver program
 make bias-study     # float64 study of the peak bias, the carrier and the filter
 make synth          # synthesis and timing at the ASAP7 slow corner
 make pnr            # layout of every unit, sign-off checks and equivalence
@@ -91,6 +91,15 @@ the solver's operation list through softfloatpy and carries a NumPy float64
 reference for accuracy. Every solve in a top-level case is also compared with
 the model operation by operation at the engine's issue port and write-back.
 The test plan, with the cover point of each feature, is `dv/testplan.rst`.
+
+`make solver-check` solves the 20,000 random fields of the solver's accuracy
+check (5,000 with five arrivals) as they are, and again translated, rotated
+about a random axis and with another channel as the reference, and then 1,200
+five-arrival targets placed 1 um to 1 m off the singular surface in tilted and
+turned fields. The original fields keep the accuracy check's own rule. Every
+other fix fails when it lies more than 5 mm from the float64 solve or the
+target with no status bit, when it is SINGULAR inside the solved geometry, or
+when its SINGULAR decision changes with the frame outside the band.
 
 ## Measured results
 
