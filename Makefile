@@ -169,6 +169,7 @@ unit-solve:
 		> $(BUILD)/solve/build.log 2>&1 || (tail -30 $(BUILD)/solve/build.log; exit 1)
 	$(BUILD)/solve/obj/Vtb +stim=$(BUILD)/solve/stim.txt +expect=$(BUILD)/solve/expect.txt \
 		+verilator+rand+reset+2 $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/solve.dat)
+	$(PYTHON) dv/unit/solve/solve_cases.py --out $(BUILD)/solve --verdict
 
 # Random, moved and near-singular fields through the operation list, outside continuous integration
 solver-check:

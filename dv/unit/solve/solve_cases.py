@@ -3,6 +3,7 @@
 
 import argparse
 import importlib.util
+import math
 import pathlib
 import sys
 
@@ -11,7 +12,7 @@ import numpy as np
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-from lvmodel import solver  # noqa: E402
+from lvmodel import record, solver, solver_study  # noqa: E402
 
 SPEED = 1500.0
 RATE = 192000.0
@@ -46,7 +47,7 @@ def range_diffs(coords, present, target):
     return ref, diffs, dts
 
 
-def make_case(name, coords, present, target, rng, **extra):
+def make_case(name, coords, present, target, rng, expect=None, **extra):
     ref, diffs, dts = range_diffs(coords, present, target)
     mask = sum(1 << ch for ch in present)
     job = {"code": int(rng.integers(0, 8)), "bank": int(rng.integers(0, 2)), "ref_ch": ref,
@@ -56,7 +57,7 @@ def make_case(name, coords, present, target, rng, **extra):
            "close_cycle": int(rng.integers(0, 1 << 32)), "ready_delay": 0}
     job.update(extra)
     geom = [[int(v) & 0xFFFFFFFF for v in coords[ch]] for ch in range(CHANNELS)]
-    return {"name": name, "job": job, "geom": geom, "target": target}
+    return {"name": name, "job": job, "geom": geom, "target": target, "expect": expect}
 
 
 def random_field(rng, spread, width=1000.0):
@@ -131,6 +132,105 @@ def singular_surface(rng, spread, offset):
                 return coords, present, low + step * offset * rng.choice([-1.0, 1.0])
 
 
+def plane_field(rng, tilt, heading, width=700.0, scale=1000):
+    # Eight Q20.12 points exactly on an integer plane n . (p - c) = 0 of the given tilt and heading
+    tilt, heading = math.radians(tilt), math.radians(heading)
+    unit = np.array([math.sin(tilt) * math.cos(heading), math.sin(tilt) * math.sin(heading), math.cos(tilt)])
+    normal = [int(round(v * scale)) for v in unit]
+    solved = int(np.argmax(np.abs(normal)))
+    first, second = [axis for axis in range(3) if axis != solved]
+    modulus = abs(normal[solved])
+    while math.gcd(normal[first], modulus) != 1:
+        normal[first] += 1
+    inverse = pow(normal[first], -1, modulus)
+
+    # Spread the points in the plane, then move one free coordinate by under one modulus of LSBs
+    across = np.cross(unit, [1.0, 0.0, 0.0] if abs(unit[0]) < 0.9 else [0.0, 1.0, 0.0])
+    across /= np.linalg.norm(across)
+    along = np.cross(unit, across)
+    centre = np.round(np.array([*rng.uniform(-300.0, 300.0, 2), -30.0]) * FRAC).astype(np.int64)
+    spread = rng.uniform(-0.5 * width, 0.5 * width, (CHANNELS, 2))
+    coords = np.zeros((CHANNELS, 3), dtype=np.int64)
+    for ch in range(CHANNELS):
+        local = [int(v) for v in np.round((spread[ch, 0] * across + spread[ch, 1] * along) * FRAC)]
+        rest = -normal[second] * local[second] - normal[first] * local[first]
+        local[first] += (rest % modulus) * inverse % modulus
+        rest = -normal[second] * local[second] - normal[first] * local[first]
+        assert rest % normal[solved] == 0
+        local[solved] = rest // normal[solved]
+        coords[ch] = centre + np.array(local, dtype=np.int64)
+    return coords, centre / FRAC, unit, across, along
+
+
+def line_field(rng, step, count=CHANNELS):
+    # Q20.12 points exactly on one line with an integer step
+    start = np.round(np.array([*rng.uniform(-300.0, 300.0, 2), -30.0]) * FRAC).astype(np.int64)
+    reach = int(700.0 * FRAC / np.linalg.norm(step))
+    picks = sorted(int(t) for t in rng.choice(reach, count, replace=False))
+    return np.array([start + t * np.array(step, dtype=np.int64) for t in picks])
+
+
+def tilted_field(rng, spread, tilt, heading, width=600.0):
+    # A random field turned about its centroid, and a target inside it
+    coords, origin, base = random_field(rng, spread, width)
+    target = random_target(rng, origin, base, spread, width)
+    positions = coords / FRAC
+    centre = positions.mean(axis=0)
+    azimuth = rng.uniform(0.0, 2 * math.pi)
+    turn = solver_study.rotation([0.0, 0.0, 1.0], math.radians(heading)) @ solver_study.rotation(
+        [math.cos(azimuth), math.sin(azimuth), 0.0], math.radians(tilt))
+    coords = np.round((centre + (positions - centre) @ turn.T) * FRAC).astype(np.int64)
+    return coords, centre + (target - centre) @ turn.T
+
+
+# Five-arrival targets whose fix lay metres off with no status bit: an untilted 2 m field and a
+# tilted field inside the solved geometry
+SILENT_TARGETS = {
+    "near_singular_silent": (
+        [[11016, 3513288, -140255], [2566519, 1095842, -134548], [2441012, 1138720, -134417],
+         [-1004075, 1212035, -139347], [-364952, 356677, -140019], [370696, 814951, -136920],
+         [1311167, 3372412, -134562], [1138050, 1733464, -135003]],
+        [0, 3, 4, 5, 7], [186.67003196574362, 392.87263587363634, -34.73889679053026]),
+    "near_singular_tilted_silent": (
+        [[-1706522, 149715, -1080660], [-1624622, -260422, -762715], [-809083, -824970, 170140],
+         [-1169121, -258901, -431748], [-159776, -156500, 151057], [-1145247, 263564, -783306],
+         [-480037, -314323, 55038], [-341657, -751976, 429091]],
+        [0, 2, 3, 6, 7], [-266.8793364121195, -24.349186624394026, -118.51668796532695]),
+}
+
+
+def degenerate_cases(seed):
+    rng = np.random.default_rng([seed, 2])
+    cases = []
+
+    # Exactly coplanar sets at several tilts and headings
+    for tilt, heading, arrivals in ((10, 30, 8), (35, 200, 6), (60, 110, 5), (80, 300, 7), (90, 45, 8)):
+        coords, centre, normal, across, along = plane_field(rng, tilt, heading)
+        present = sorted(int(ch) for ch in rng.choice(CHANNELS, arrivals, replace=False))
+        target = centre - 25.0 * normal + rng.uniform(-150.0, 150.0) * across + rng.uniform(-150.0, 150.0) * along
+        cases.append(make_case(f"coplanar_tilt_{tilt}", coords, present, target, rng, expect="singular"))
+
+    # Exactly collinear set along a turned line
+    coords = line_field(rng, [37, -21, 13])
+    target = coords.mean(axis=0) / FRAC + np.array([40.0, 90.0, -15.0])
+    cases.append(make_case("collinear_rotated", coords, list(range(CHANNELS)), target, rng, expect="singular"))
+
+    # Tilted fields inside the solved geometry
+    for name, spread, tilt, heading, arrivals in (("inscope_tilted", 40.0, 30.0, 130.0, 8),
+                                                   ("inscope_tilted_steep", 60.0, 65.0, 250.0, 6)):
+        coords, target = tilted_field(rng, spread, tilt, heading)
+        present = sorted(int(ch) for ch in rng.choice(CHANNELS, arrivals, replace=False))
+        shape = solver_study.geometry(coords, present)
+        assert shape["kind"] == "solved", (name, shape)
+        cases.append(make_case(name, coords, present, target, rng, expect="clean"))
+
+    # Near-singular targets that had no status bit
+    for name, (geom, present, target) in SILENT_TARGETS.items():
+        coords = np.array(geom, dtype=np.int64)
+        cases.append(make_case(name, coords, present, np.array(target), rng, expect="no_silent_miss"))
+    return cases
+
+
 def build_cases(seed, count):
     asm = load_assembler()
     rng = np.random.default_rng(seed)
@@ -190,7 +290,7 @@ def build_cases(seed, count):
         delay = int(rng.integers(1, 4)) if k % 7 == 3 else 0
         cases.append(make_case(f"random_{k}", coords, present, target, rng, ready_delay=delay))
         k += 1
-    return cases
+    return cases + degenerate_cases(seed)
 
 
 def flags_word(job):
@@ -198,9 +298,50 @@ def flags_word(job):
         (job["few"] << 1) | int(job["overflow"])
 
 
+def specification_check(case, entry):
+    # Judge the model's record against the degeneracy and status rules of the solver
+    names = record.status_names(entry["status"])
+    solver_bits = [name for name in names if name in ("SINGULAR", "AMBIGUOUS", "NEG_RADICAND", "DIVERGED",
+                                                      "NONFINITE")]
+    fix = np.array([solver.bits_to_float(entry[key]) for key in ("x", "y", "z")])
+    to_target = float(np.linalg.norm(fix - case["target"]))
+    job = case["job"]
+    positions = np.array([[solver.wrap32(v) for v in row] for row in case["geom"]], dtype=float) / FRAC
+    diffs = np.array([solver.wrap32(v) for v in job["range_diff"]], dtype=float) / 2.0**20
+    reference = solver.reference_solve(positions, job["mask"], job["ref_ch"], diffs)
+    to_float64 = math.inf if reference["fix"] is None else float(np.linalg.norm(fix - reference["fix"]))
+    status = " ".join(names) or "none"
+    if case["expect"] == "singular":
+        ok = "SINGULAR" in names
+        text = f"status {status}, SINGULAR expected"
+    elif case["expect"] == "clean":
+        ok = not solver_bits and to_target <= 0.005 and to_float64 <= 0.005
+        text = (f"status {status}, {to_float64 * 1000:.3f} mm from float64, {to_target * 1000:.3f} mm from the "
+                f"target, no status bit and 5 mm expected")
+    else:
+        ok = bool(solver_bits) or (to_target <= 0.005 and to_float64 <= 0.005)
+        text = (f"status {status}, {to_float64 * 1000:.3f} mm from float64, {to_target * 1000:.3f} mm from the "
+                f"target, a status bit expected beyond 5 mm")
+    return ok, text
+
+
+def verdict(path):
+    # Fail on any case whose record breaks its rule, or on a missing or unreadable list
+    lines = path.read_text().splitlines() if path.exists() else []
+    if not lines:
+        print(f"solve_cases: no specification verdicts in {path}")
+        return 1
+    failed = [line for line in lines if not line.startswith("PASS ")]
+    for line in lines:
+        print(f"solve_cases: {line}")
+    print(f"solve_cases: {len(lines) - len(failed)} of {len(lines)} cases meet the specification's rules")
+    return 1 if failed else 0
+
+
 def write_files(cases, out):
     out.mkdir(parents=True, exist_ok=True)
-    with open(out / "stim.txt", "w") as stim, open(out / "expect.txt", "w") as expect:
+    with open(out / "stim.txt", "w") as stim, open(out / "expect.txt", "w") as expect, \
+            open(out / "rules.txt", "w") as rules:
         for number, case in enumerate(cases):
             job = case["job"]
             bank = Bank(case["geom"])
@@ -216,6 +357,9 @@ def write_files(cases, out):
                 for row in rows:
                     stim.write(" ".join(f"{v:x}" for v in row) + "\n")
             entry = solver.build_record(job, bank)
+            if case["expect"] is not None:
+                ok, text = specification_check(case, entry)
+                rules.write(f"{'PASS' if ok else 'FAIL'} {case['name']}: {text}\n")
             writes = []
             for item in solver.solve_trace(job, bank):
                 if item["dst_kind"] == "reg":
@@ -233,13 +377,18 @@ def write_files(cases, out):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", type=pathlib.Path, required=True)
+    parser.add_argument("--verdict", action="store_true",
+                        help="only judge the records written before against the specification's rules")
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--count", type=int, default=60)
     args = parser.parse_args()
+    if args.verdict:
+        return verdict(args.out / "rules.txt")
     cases = build_cases(args.seed, args.count)
     write_files(cases, args.out)
     print(f"solve_cases: wrote {len(cases)} jobs to {args.out}")
+    return 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())
