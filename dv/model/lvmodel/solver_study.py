@@ -320,6 +320,104 @@ def study_fields(asm, seed, numbers, five):
     return out
 
 
+def plane_field(rng, tilt, heading, width=700.0, scale=1000):
+    # Eight Q20.12 points exactly on an integer plane n . (p - c) = 0 of the given tilt and heading
+    tilt, heading = math.radians(tilt), math.radians(heading)
+    unit = np.array([math.sin(tilt) * math.cos(heading), math.sin(tilt) * math.sin(heading), math.cos(tilt)])
+    normal = [int(round(v * scale)) for v in unit]
+    solved = int(np.argmax(np.abs(normal)))
+    first, second = [axis for axis in range(3) if axis != solved]
+    modulus = abs(normal[solved])
+    while math.gcd(normal[first], modulus) != 1:
+        normal[first] += 1
+    inverse = pow(normal[first], -1, modulus)
+
+    # Spread the points in the plane, then move one free coordinate by under one modulus of LSBs
+    across = np.cross(unit, [1.0, 0.0, 0.0] if abs(unit[0]) < 0.9 else [0.0, 1.0, 0.0])
+    across /= np.linalg.norm(across)
+    along = np.cross(unit, across)
+    centre = np.round(np.array([*rng.uniform(-300.0, 300.0, 2), -30.0]) * FRAC).astype(np.int64)
+    spread = rng.uniform(-0.5 * width, 0.5 * width, (CHANNELS, 2))
+    coords = np.zeros((CHANNELS, 3), dtype=np.int64)
+    for ch in range(CHANNELS):
+        local = [int(v) for v in np.round((spread[ch, 0] * across + spread[ch, 1] * along) * FRAC)]
+        rest = -normal[second] * local[second] - normal[first] * local[first]
+        local[first] += (rest % modulus) * inverse % modulus
+        rest = -normal[second] * local[second] - normal[first] * local[first]
+        assert rest % normal[solved] == 0
+        local[solved] = rest // normal[solved]
+        coords[ch] = centre + np.array(local, dtype=np.int64)
+    return coords, centre / FRAC, unit, across, along
+
+
+def line_field(rng, step, width=700.0, count=CHANNELS):
+    # Q20.12 points exactly on one line with an integer step
+    start = np.round(np.array([*rng.uniform(-300.0, 300.0, 2), -30.0]) * FRAC).astype(np.int64)
+    reach = int(width * FRAC / np.linalg.norm(step))
+    picks = sorted(int(t) for t in rng.choice(reach, count, replace=False))
+    return np.array([start + t * np.array(step, dtype=np.int64) for t in picks])
+
+
+def degenerate_set(seed, number):
+    # An exactly coplanar or collinear set at a random tilt, and a target off it
+    rng = np.random.default_rng([seed, 11, number])
+    width = float(rng.uniform(100.0, 1000.0))
+    present = sorted(int(ch) for ch in rng.choice(CHANNELS, int(rng.integers(5, 9)), replace=False))
+    if number % 3 == 2:
+        step = [0, 0, 0]
+        while not any(step):
+            step = [int(v) for v in rng.integers(-60, 61, 3)]
+        coords = line_field(rng, step, width)
+        target = coords[present].mean(axis=0) / FRAC + rng.uniform(-0.3 * width, 0.3 * width, 3)
+        return coords, present, target, "collinear"
+    coords, centre, normal, across, along = plane_field(rng, rng.uniform(0.0, 90.0), rng.uniform(0.0, 360.0),
+                                                       width)
+    target = (centre + rng.uniform(-50.0, 50.0) * normal + rng.uniform(-0.3 * width, 0.3 * width) * across
+              + rng.uniform(-0.3 * width, 0.3 * width) * along)
+    return coords, present, target, "coplanar"
+
+
+def exact_frame(coords, present, target, frame, rng):
+    # Move a set without rounding: integer shifts, signed axis permutations and another reference
+    if frame == "original":
+        return coords, make_job(coords, present, target), target
+    if frame == "reference":
+        nearest = make_job(coords, present, target)["ref_ch"]
+        other = int(rng.choice([ch for ch in present if ch != nearest]))
+        return coords, make_job(coords, present, target, other), target
+    if frame == "translated":
+        shift = rng.integers(-4000 * FRAC, 4000 * FRAC, 3)
+        moved, target = coords + shift, target + shift / FRAC
+    else:
+        turn = np.zeros((3, 3), dtype=np.int64)
+        turn[np.arange(3), rng.permutation(3)] = rng.choice([-1, 1], 3)
+        if round(np.linalg.det(turn)) < 0:
+            turn[0] = -turn[0]
+        moved, target = coords @ turn.T, target @ turn.T
+    return moved, make_job(moved, present, target), target
+
+
+def study_degenerate(seed, numbers):
+    plans = []
+    for number in numbers:
+        coords, present, target, kind = degenerate_set(seed, number)
+        rng = np.random.default_rng([seed, 11, number, 1])
+        plans.append((number, kind, present, {frame: exact_frame(coords, present, target, frame, rng)
+                                              for frame in FRAMES}))
+    results = solve_batch([(coords, job) for *_, frames in plans for coords, job, _ in frames.values()])
+    out = []
+    index = 0
+    for number, kind, present, frames in plans:
+        item = {"number": number, "kind": kind, "arrivals": len(present), "frames": {}}
+        for frame, (coords, job, target) in frames.items():
+            result = evaluate(coords, job, target, results[index])
+            result.update(geometry(coords, present))
+            item["frames"][frame] = result
+            index += 1
+        out.append(item)
+    return out
+
+
 def singular_function(positions, present, target):
     # Determinant of the five-arrival step-1 rows, zero where the fourth pivot vanishes
     dist = np.linalg.norm(positions - target, axis=1)
@@ -425,6 +523,11 @@ def _near_chunk(args):
     return study_near(seed, numbers)
 
 
+def _degenerate_chunk(args):
+    seed, numbers = args
+    return study_degenerate(seed, numbers)
+
+
 def symmetric_field(asm):
     packed, target = asm.symmetric_job()
     base = np.array(packed["ref"], dtype=np.int64)
@@ -500,11 +603,26 @@ def run_near(seed, count, jobs):
     return results
 
 
-def summarize(fields, symmetric, near):
+def run_degenerate(seed, count, jobs):
+    chunks = [(seed, list(range(k, min(k + CHUNK, count)))) for k in range(0, count, CHUNK)]
+    results = []
+    with multiprocessing.Pool(max(1, jobs)) as pool:
+        for part in pool.imap(_degenerate_chunk, chunks):
+            results.extend(part)
+            for item in part:
+                for frame, result in item["frames"].items():
+                    if not result["singular"] or result["kind"] != item["kind"]:
+                        print(f"study: FAIL {item['kind']} set {item['number']} {frame}, {item['arrivals']} "
+                              f"arrivals, taken as {result['kind']}: {describe(result)}", flush=True)
+            print(f"study: {len(results)} of {count} degenerate sets", flush=True)
+    return results
+
+
+def summarize(fields, symmetric, near, degenerate):
     failures = 0
 
     # Batched engine against the model
-    every = [result for item in fields for result in item["frames"].values()] + list(near)
+    every = ([result for item in fields + degenerate for result in item["frames"].values()] + list(near))
     checked = sum(1 for result in every if result["checked"])
     mismatched = sum(1 for result in every if result["mismatch"])
     print(f"study: {checked} of {len(every)} fixes also stepped through the model, {mismatched} differ from the "
@@ -571,6 +689,15 @@ def summarize(fields, symmetric, near):
           f"{band_changed} in the band")
     failures += len(changed)
 
+    # Exactly coplanar and collinear sets
+    if degenerate:
+        every = [(item, result) for item in degenerate for result in item["frames"].values()]
+        missed = sum(1 for item, result in every if not result["singular"] or result["kind"] != item["kind"])
+        coplanar = sum(1 for item in degenerate if item["kind"] == "coplanar")
+        print(f"study: degenerate sets {len(degenerate)} ({coplanar} coplanar, {len(degenerate) - coplanar} "
+              f"collinear) in {len(FRAMES)} exact frames, {missed} of {len(every)} fixes without SINGULAR")
+        failures += missed
+
     # Near-singular targets
     if near:
         kinds = {kind: sum(1 for item in near if item["kind"] == kind) for kind in ("solved", "band")}
@@ -601,14 +728,16 @@ def main(argv=None):
     parser.add_argument("--fixes", type=int, default=20000, help="random fields")
     parser.add_argument("--five", type=int, default=5000, help="random fields with exactly five arrivals")
     parser.add_argument("--near", type=int, default=1200, help="targets near the five-arrival singular surface")
+    parser.add_argument("--degenerate", type=int, default=600, help="exactly coplanar or collinear sets")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args(argv)
-    print(f"study: {args.fixes} random fields in {len(FRAMES)} frames, {args.near} near-singular targets, "
-          f"{args.jobs} processes", flush=True)
+    print(f"study: {args.fixes} random fields in {len(FRAMES)} frames, {args.degenerate} degenerate sets, "
+          f"{args.near} near-singular targets, {args.jobs} processes", flush=True)
     fields, symmetric = run_fields(args.seed, args.fixes, args.five, args.jobs)
+    degenerate = run_degenerate(args.seed, args.degenerate, args.jobs) if args.degenerate else []
     near = run_near(args.seed, args.near, args.jobs) if args.near else []
-    failures = summarize(fields, symmetric, near)
+    failures = summarize(fields, symmetric, near, degenerate)
     print(f"study: {'PASS' if failures == 0 else 'FAIL'}, {failures} failed")
     return 0 if failures == 0 else 1
 
