@@ -132,44 +132,6 @@ def singular_surface(rng, spread, offset):
                 return coords, present, low + step * offset * rng.choice([-1.0, 1.0])
 
 
-def plane_field(rng, tilt, heading, width=700.0, scale=1000):
-    # Eight Q20.12 points exactly on an integer plane n . (p - c) = 0 of the given tilt and heading
-    tilt, heading = math.radians(tilt), math.radians(heading)
-    unit = np.array([math.sin(tilt) * math.cos(heading), math.sin(tilt) * math.sin(heading), math.cos(tilt)])
-    normal = [int(round(v * scale)) for v in unit]
-    solved = int(np.argmax(np.abs(normal)))
-    first, second = [axis for axis in range(3) if axis != solved]
-    modulus = abs(normal[solved])
-    while math.gcd(normal[first], modulus) != 1:
-        normal[first] += 1
-    inverse = pow(normal[first], -1, modulus)
-
-    # Spread the points in the plane, then move one free coordinate by under one modulus of LSBs
-    across = np.cross(unit, [1.0, 0.0, 0.0] if abs(unit[0]) < 0.9 else [0.0, 1.0, 0.0])
-    across /= np.linalg.norm(across)
-    along = np.cross(unit, across)
-    centre = np.round(np.array([*rng.uniform(-300.0, 300.0, 2), -30.0]) * FRAC).astype(np.int64)
-    spread = rng.uniform(-0.5 * width, 0.5 * width, (CHANNELS, 2))
-    coords = np.zeros((CHANNELS, 3), dtype=np.int64)
-    for ch in range(CHANNELS):
-        local = [int(v) for v in np.round((spread[ch, 0] * across + spread[ch, 1] * along) * FRAC)]
-        rest = -normal[second] * local[second] - normal[first] * local[first]
-        local[first] += (rest % modulus) * inverse % modulus
-        rest = -normal[second] * local[second] - normal[first] * local[first]
-        assert rest % normal[solved] == 0
-        local[solved] = rest // normal[solved]
-        coords[ch] = centre + np.array(local, dtype=np.int64)
-    return coords, centre / FRAC, unit, across, along
-
-
-def line_field(rng, step, count=CHANNELS):
-    # Q20.12 points exactly on one line with an integer step
-    start = np.round(np.array([*rng.uniform(-300.0, 300.0, 2), -30.0]) * FRAC).astype(np.int64)
-    reach = int(700.0 * FRAC / np.linalg.norm(step))
-    picks = sorted(int(t) for t in rng.choice(reach, count, replace=False))
-    return np.array([start + t * np.array(step, dtype=np.int64) for t in picks])
-
-
 def tilted_field(rng, spread, tilt, heading, width=600.0):
     # A random field turned about its centroid, and a target inside it
     coords, origin, base = random_field(rng, spread, width)
@@ -198,6 +160,13 @@ SILENT_TARGETS = {
         [0, 2, 3, 6, 7], [-266.8793364121195, -24.349186624394026, -118.51668796532695]),
 }
 
+# An exactly coplanar turned set that gave a VALID fix 91 m off with no status bit
+COPLANAR_SILENT = (
+    [[1171590, -623504, -958833], [731314, -428656, -684431], [24148, -95344, 606364],
+     [-950729, 348593, 1735975], [-1694556, 599296, -1078932], [-1997378, 770724, 672581],
+     [-2011229, 740275, -846786], [-1723805, 650677, 544899]],
+    [0, 1, 2, 3, 4, 5, 6], [1.6447440837756346, -71.97744520821573, 107.49191765877073])
+
 
 def degenerate_cases(seed):
     rng = np.random.default_rng([seed, 2])
@@ -205,13 +174,17 @@ def degenerate_cases(seed):
 
     # Exactly coplanar sets at several tilts and headings
     for tilt, heading, arrivals in ((10, 30, 8), (35, 200, 6), (60, 110, 5), (80, 300, 7), (90, 45, 8)):
-        coords, centre, normal, across, along = plane_field(rng, tilt, heading)
+        coords, centre, normal, across, along = solver_study.plane_field(rng, tilt, heading)
         present = sorted(int(ch) for ch in rng.choice(CHANNELS, arrivals, replace=False))
         target = centre - 25.0 * normal + rng.uniform(-150.0, 150.0) * across + rng.uniform(-150.0, 150.0) * along
         cases.append(make_case(f"coplanar_tilt_{tilt}", coords, present, target, rng, expect="singular"))
 
+    geom, present, target = COPLANAR_SILENT
+    cases.append(make_case("coplanar_silent", np.array(geom, dtype=np.int64), present, np.array(target), rng,
+                           expect="singular"))
+
     # Exactly collinear set along a turned line
-    coords = line_field(rng, [37, -21, 13])
+    coords = solver_study.line_field(rng, [37, -21, 13])
     target = coords.mean(axis=0) / FRAC + np.array([40.0, 90.0, -15.0])
     cases.append(make_case("collinear_rotated", coords, list(range(CHANNELS)), target, rng, expect="singular"))
 
@@ -313,7 +286,7 @@ def specification_check(case, entry):
     status = " ".join(names) or "none"
     if case["expect"] == "singular":
         ok = "SINGULAR" in names
-        text = f"status {status}, SINGULAR expected"
+        text = f"status {status}, {to_target * 1000:.3f} mm from the target, SINGULAR expected"
     elif case["expect"] == "clean":
         ok = not solver_bits and to_target <= 0.005 and to_float64 <= 0.005
         text = (f"status {status}, {to_float64 * 1000:.3f} mm from float64, {to_target * 1000:.3f} mm from the "
