@@ -94,9 +94,11 @@ The test plan, with the cover point of each feature, is `dv/testplan.rst`.
 
 `make solver-check` solves the 20,000 random fields of the solver's accuracy
 check (5,000 with five arrivals) as they are, and again translated, rotated
-about a random axis and with another channel as the reference, and then 1,200
-five-arrival targets placed 1 um to 1 m off the singular surface in tilted and
-turned fields. The original fields keep the accuracy check's own rule. Every
+about a random axis and with another channel as the reference. It then solves
+600 exactly coplanar or collinear sets at random tilts, each also moved without
+rounding, and 1,200 five-arrival targets placed 1 um to 1 m off the singular
+surface in tilted and turned fields. The original fields keep the accuracy
+check's own rule. A degenerate set fails when it is not SINGULAR. Every
 other fix fails when it lies more than 5 mm from the float64 solve or the
 target with no status bit, when it is SINGULAR inside the solved geometry, or
 when its SINGULAR decision changes with the frame outside the band.
@@ -177,6 +179,13 @@ other check of that test still fails the run.
   surface of five-arrival geometry, 8 give fixes 0.6 to 5 m off, 7 of them
   with DIVERGED and NEG_RADICAND but still VALID and one with no status bit.
   This is wrong data, so a release needs it fixed.
+- The record holds the fix as binary32 coordinates from the origin of the
+  hydrophone coordinates, and their spacing is 7.8 mm from 65,536 m on. A
+  field far from that origin can therefore get a fix more than 5 mm from the
+  float64 solve with no status bit. A probe outside the make targets moved 40
+  random fields by 100 km and by 400 km and found 14 and 38 such fixes (7.8
+  and 34.5 mm worst), none flagged. make solver-check moves fields by at most
+  4 km, and the solver specification gives no bound on where the field lies.
 - top_diverged was built for the earlier solver and its scene no longer
   diverges. A DIVERGED record with its Chan fix is checked bit-exact in
   top_backpressure_stall.
