@@ -223,7 +223,9 @@ def check(tally, folder, model):
         operations += len(want)
         tally.check(problem is None, problem or f"job {number} code {entry['code']}: {len(want)} engine "
                     "operations equal to the model", kind="trace")
-        if number < len(received) and received[number]["status"] >> DIVERGED_BIT & 1:
+        # Only a VALID record reports the Chan fix, because an invalid one holds NaN in its position fields
+        diverged = number < len(received) and received[number]["status"] >> DIVERGED_BIT & 1
+        if diverged and received[number]["status"] & 1:
             fix, missing = chan_fix(want)
             seen_fix = [received[number][key] for key in ("x", "y", "z")]
             if missing:
