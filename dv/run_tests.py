@@ -38,6 +38,7 @@ TOP_CASES = [
     "backpressure_random",
     "backpressure_stall",
     "coplanar",
+    "coplanar_tilted",
     "few",
     "run_toggle",
     "code_disable",
