@@ -20,8 +20,11 @@ FRAMES = ("original", "translated", "rotated", "reference")
 CHUNK = 100
 SAMPLE = 41
 
-# Solved geometry: smallest eigenvalue of the centred moment matrix over its trace
+# Solved geometry: smallest eigenvalue of the centred moment matrix over its trace. A turned plane
+# rounded to Q20.12 stays below ROUNDED_FLATNESS and counts as exactly coplanar.
 SOLVED_FLATNESS = 2.0**-18
+ROUNDED_FLATNESS = 1e-10
+DEGENERATE = ("coplanar", "collinear", "rounded")
 
 
 # Batched binary32 engine
@@ -192,6 +195,8 @@ def geometry(coords, present):
         kind = "collinear"
     elif det == 0:
         kind = "coplanar"
+    elif flatness < ROUNDED_FLATNESS:
+        kind = "rounded"
     elif flatness >= SOLVED_FLATNESS:
         kind = "solved"
     else:
@@ -388,6 +393,11 @@ def exact_frame(coords, present, target, frame, rng):
     if frame == "translated":
         shift = rng.integers(-4000 * FRAC, 4000 * FRAC, 3)
         moved, target = coords + shift, target + shift / FRAC
+    elif frame == "rounded":
+        turn = rotation(random_axis(rng), rng.uniform(0.0, 2 * math.pi))
+        centre = coords[present].mean(axis=0) / FRAC
+        target = centre + (target - centre) @ turn.T
+        moved = np.round((centre + (coords / FRAC - centre) @ turn.T) * FRAC).astype(np.int64)
     else:
         turn = np.zeros((3, 3), dtype=np.int64)
         turn[np.arange(3), rng.permutation(3)] = rng.choice([-1, 1], 3)
@@ -403,7 +413,7 @@ def study_degenerate(seed, numbers):
         coords, present, target, kind = degenerate_set(seed, number)
         rng = np.random.default_rng([seed, 11, number, 1])
         plans.append((number, kind, present, {frame: exact_frame(coords, present, target, frame, rng)
-                                              for frame in FRAMES}))
+                                              for frame in FRAMES + ("rounded",)}))
     results = solve_batch([(coords, job) for *_, frames in plans for coords, job, _ in frames.values()])
     out = []
     index = 0
@@ -611,7 +621,7 @@ def run_degenerate(seed, count, jobs):
             results.extend(part)
             for item in part:
                 for frame, result in item["frames"].items():
-                    if not result["singular"] or result["kind"] != item["kind"]:
+                    if not result["singular"] or result["kind"] not in DEGENERATE:
                         print(f"study: FAIL {item['kind']} set {item['number']} {frame}, {item['arrivals']} "
                               f"arrivals, taken as {result['kind']}: {describe(result)}", flush=True)
             print(f"study: {len(results)} of {count} degenerate sets", flush=True)
@@ -633,10 +643,9 @@ def summarize(fields, symmetric, near, degenerate):
     original = [item["frames"]["original"] for item in fields]
     solved = [item["frames"]["original"] for item in fields if item["kind"] == "solved"]
     five = sum(1 for item in fields if item["arrivals"] == 5)
-    kinds = {kind: sum(1 for item in fields if item["kind"] == kind)
-             for kind in ("solved", "band", "coplanar", "collinear")}
+    kinds = {kind: sum(1 for item in fields if item["kind"] == kind) for kind in ("solved", "band") + DEGENERATE}
     print(f"study: random fields {len(fields)}, {five} with exactly five arrivals, {kinds['solved']} inside the "
-          f"solved geometry, {kinds['band']} in the band, {kinds['coplanar'] + kinds['collinear']} degenerate")
+          f"solved geometry, {kinds['band']} in the band, {sum(kinds[kind] for kind in DEGENERATE)} degenerate")
     for name, group in (("over all fields", original), ("inside the solved geometry", solved)):
         missed = sum(1 for result in group if check_fail(result))
         far = sum(1 for result in group if not result["to_float64"] <= LIMIT)
@@ -672,7 +681,7 @@ def summarize(fields, symmetric, near, degenerate):
         print(f"study: FAIL field {item['number']} {frame} inside the solved geometry is SINGULAR: "
               f"{describe(item['frames'][frame])}")
     missed = [(item, frame) for item in fields for frame, result in item["frames"].items()
-              if result["kind"] in ("coplanar", "collinear") and not result["singular"]]
+              if result["kind"] in DEGENERATE and not result["singular"]]
     print(f"study: SINGULAR fixes inside the solved geometry: {len(flagged)} over all frames; "
           f"degenerate fixes without SINGULAR: {len(missed)}")
     failures += len(flagged) + len(missed)
@@ -692,10 +701,11 @@ def summarize(fields, symmetric, near, degenerate):
     # Exactly coplanar and collinear sets
     if degenerate:
         every = [(item, result) for item in degenerate for result in item["frames"].values()]
-        missed = sum(1 for item, result in every if not result["singular"] or result["kind"] != item["kind"])
+        missed = sum(1 for item, result in every if not result["singular"] or result["kind"] not in DEGENERATE)
         coplanar = sum(1 for item in degenerate if item["kind"] == "coplanar")
         print(f"study: degenerate sets {len(degenerate)} ({coplanar} coplanar, {len(degenerate) - coplanar} "
-              f"collinear) in {len(FRAMES)} exact frames, {missed} of {len(every)} fixes without SINGULAR")
+              f"collinear) in {len(FRAMES)} exact frames and turned with rounding, {missed} of {len(every)} fixes "
+              f"without SINGULAR")
         failures += missed
 
     # Near-singular targets

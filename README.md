@@ -96,7 +96,7 @@ The test plan, with the cover point of each feature, is `dv/testplan.rst`.
 check (5,000 with five arrivals) as they are, and again translated, rotated
 about a random axis and with another channel as the reference. It then solves
 600 exactly coplanar or collinear sets at random tilts, each also moved without
-rounding, and 1,200 five-arrival targets placed 1 um to 1 m off the singular
+rounding and turned with rounding, and 1,200 five-arrival targets placed 1 um to 1 m off the singular
 surface in tilted and turned fields. The original fields keep the accuracy
 check's own rule. A degenerate set fails when it is not SINGULAR. Every
 other fix fails when it lies more than 5 mm from the float64 solve or the
