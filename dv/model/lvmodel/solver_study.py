@@ -546,14 +546,17 @@ def symmetric_field(asm):
     return solve(coords, job, target)
 
 
-def millimetres(value):
-    return f"{value * 1000:.3f} mm" if math.isfinite(value) else "no float64 fix"
+def millimetres(value, missing="no float64 fix"):
+    return f"{value * 1000:.3f} mm" if math.isfinite(value) else missing
 
 
 def describe(result):
     flags = " ".join(result["flags"]) or "no status bit"
-    return (f"{flags}, {millimetres(result['to_float64'])} from float64, "
-            f"{millimetres(result['to_truth'])} from the target (float64 {millimetres(result['float64_truth'])}), "
+    against = f"{millimetres(result['to_float64'])} from float64" if math.isfinite(result["to_float64"]) \
+        else "no float64 fix"
+    return (f"{flags}, {against}, "
+            f"{millimetres(result['to_truth'], 'no finite fix')} from the target "
+            f"(float64 {millimetres(result['float64_truth'], 'none')}), "
             f"flatness 2**{math.log2(result['flatness']) if result['flatness'] > 0 else -math.inf:.1f}")
 
 

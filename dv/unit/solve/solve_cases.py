@@ -286,7 +286,9 @@ def specification_check(case, entry):
     status = " ".join(names) or "none"
     if case["expect"] == "singular":
         ok = "SINGULAR" in names
-        text = f"status {status}, {to_target * 1000:.3f} mm from the target, SINGULAR expected"
+        text = f"status {status}, SINGULAR expected"
+        if not ok:
+            text = f"status {status}, {to_target * 1000:.3f} mm from the target, SINGULAR expected"
     elif case["expect"] == "clean":
         ok = not solver_bits and to_target <= 0.005 and to_float64 <= 0.005
         text = (f"status {status}, {to_float64 * 1000:.3f} mm from float64, {to_target * 1000:.3f} mm from the "
