@@ -123,7 +123,8 @@ printed by `make test`.
 | eight overlapping 511-chip beacons at 192 kS/s | 11.8 us worst, every ping reported, no frame late | 2 us (timing use case), no frame late | `make test-long` (top_realrate_8x511) |
 | fix against the float64 Chan-plus-Taylor solve, assembler check | 200 of 200 fixes, 0.052 mm worst | 5 mm | `make test` (unit_solver_program) |
 | fix against the float64 solve, random fields up to 1 km, 2 to 200 m height spread, 5 to 8 arrivals | 19,998 of 20,000 fixes (5,000 with five arrivals) within 5 mm, 3.37 mm worst of those, none with a status bit | 20,000 of 20,000 | `make solver-check` |
-| solver RTL against the model, engine write by engine write | 60 of 60 jobs, including former failures, near-singular five-arrival, coplanar, collinear and ring-centre cases | all | `make test` (unit_solve) |
+| solver RTL against the model, engine write by engine write | 71 of 71 jobs, including former failures, near-singular five-arrival, coplanar at five tilts, collinear and ring-centre cases | all | `make test` (unit_solve) |
+| solver unit cases against the degeneracy and status rules | 8 of 11 records; a turned coplanar set is VALID 91 m off, and two near-singular fixes are 4.6 m and 0.26 m off with no status bit | all | `make test` (unit_solve) |
 | binary32 operations equal to softfloatpy | 227,015 of 227,015 vectors, and every engine operation of every solve in the top-level cases | all | `make test` (unit_fpe, trace check of every top case) |
 | fix records equal to the model, bit for bit | every record of every case | all | `make test` |
 | close of a window (its job queued in association) to the first beat of its record, measured by the testbench at the job queue | 20,000 cycles for every record, good, failed or aborted, also in close and abort bursts | constant, at most 20,000 | `make test` (latency check of every top case) |
