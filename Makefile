@@ -174,10 +174,11 @@ unit-solve:
 		> $(BUILD)/solve/build.log 2>&1 || (tail -30 $(BUILD)/solve/build.log; exit 1)
 	$(BUILD)/solve/obj/Vtb +stim=$(BUILD)/solve/stim.txt +expect=$(BUILD)/solve/expect.txt \
 		+verilator+rand+reset+2 $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/solve.dat)
+	$(PYTHON) dv/unit/solve/solve_cases.py --out $(BUILD)/solve --verdict
 
-# Random fixes through the operation list, outside continuous integration
+# Random, moved and near-singular fields through the operation list, outside continuous integration
 solver-check:
-	$(PYTHON) scripts/lv_asm.py --check --fixes 20000 --five 5000 --jobs $(JOBS)
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.solver_study --fixes 20000 --five 5000 --near 1200 --jobs $(JOBS)
 
 .PHONY: unit-assoc-full unit-assoc-proof
 unit-assoc-full unit-assoc-proof: unit-assoc-%:

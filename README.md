@@ -71,7 +71,7 @@ make formal          # SymbiYosys proofs at the proof parameters
 make coverage        # the same tests with line, branch and cover-point coverage
 make mutants         # planted faults in every unit against their named tests
 make test-long       # top-level cases that take tens of minutes
-make solver-check    # 20,000 random fixes through the solver's operation list
+make solver-check    # random, moved and near-singular fields through the solver program
 make bias-study      # float64 study of the peak bias, the carrier and the filter
 make multipath-study # float64 study of first-path selection under a stronger echo
 make synth           # synthesis and timing at the ASAP7 slow corner
@@ -94,6 +94,17 @@ the solver's operation list through softfloatpy and carries a NumPy float64
 reference for accuracy. Every solve in a top-level case is also compared with
 the model operation by operation at the engine's issue port and write-back.
 The test plan, with the cover point of each feature, is `dv/testplan.rst`.
+
+`make solver-check` solves the 20,000 random fields of the solver's accuracy
+check (5,000 with five arrivals) as they are, and again translated, rotated
+about a random axis and with another channel as the reference. It then solves
+600 exactly coplanar or collinear sets at random tilts, each also moved without
+rounding and turned with rounding, and 1,200 five-arrival targets placed 1 um to 1 m off the singular
+surface in tilted and turned fields. The original fields keep the accuracy
+check's own rule. A degenerate set fails when it is not SINGULAR. Every
+other fix fails when it lies more than 5 mm from the float64 solve or the
+target with no status bit, when it is SINGULAR inside the solved geometry, or
+when its SINGULAR decision changes with the frame outside the band.
 
 ## Measured results
 
@@ -118,7 +129,7 @@ printed by `make test`.
 | eight overlapping 511-chip beacons at 192 kS/s | 11.8 us worst, every ping reported, no frame late | 2 us (timing use case), no frame late | `make test-long` (top_realrate_8x511) |
 | fix against the float64 Chan-plus-Taylor solve, assembler check | 196 of 200 fixes within 5 mm, the other 4 SINGULAR and outside the solved geometry; 181 of 181 inside it; 0.052 mm worst without a status bit | 5 mm | `make test` (unit_solver_program) |
 | fix against the float64 solve, random fields up to 1 km, 2 to 200 m height spread, 5 to 8 arrivals | 19,429 of 20,000 fixes (5,000 with five arrivals) within 5 mm, the other 571 SINGULAR and outside the solved geometry; 17,947 of 17,947 inside it, 105 of them AMBIGUOUS; 0.093 mm worst without a status bit, none beyond 5 mm without one | 20,000 of 20,000 | `make solver-check` |
-| solver RTL against the model, engine write by engine write | 60 of 60 jobs, including former failures, near-singular five-arrival, coplanar, collinear and ring-centre cases | all | `make test` (unit_solve) |
+| solver RTL against the model, engine write by engine write | 71 of 71 jobs, including former failures, near-singular five-arrival, coplanar at five tilts, collinear and ring-centre cases | all | `make test` (unit_solve) |
 | binary32 operations equal to softfloatpy | 227,015 of 227,015 vectors, and every engine operation of every solve in the top-level cases | all | `make test` (unit_fpe, trace check of every top case) |
 | fix records equal to the model, bit for bit | every record of every case | all | `make test` |
 | close of a window (its job queued in association) to the first beat of its record, measured by the testbench at the job queue | 20,000 cycles for every record, good, failed or aborted, also in close and abort bursts | constant, at most 20,000 | `make test` (latency check of every top case) |
@@ -189,6 +200,13 @@ other check of that test still fails the run.
   AMBIGUOUS, which leaves VALID set. The reported fix may then be the wrong
   root, metres to hundreds of metres off. In make solver-check 105 of the
   20,000 fixes carry it, all within 5 mm of float64.
+- The record holds the fix as binary32 coordinates from the origin of the
+  hydrophone coordinates, and their spacing is 7.8 mm from 65,536 m on, so the
+  solver specification limits the 5 mm target to fixes within 2**15 m
+  (32,768 m) of that origin. A field placed farther out gets fixes up to half
+  that spacing off with no status bit. A probe outside the make targets moved
+  40 random fields by 100 km and by 400 km and found 14 and 38 fixes beyond
+  5 mm (7.8 and 34.5 mm worst), none flagged.
 - On the synthesized netlist, `make netlist-test` runs one short ping
   (top_netlist_ping) and passes, and top_regs_map passes too. The engine
   trace is not compared there, because the engine's write-backs lie inside a
