@@ -197,7 +197,7 @@ the datapath specification instead.
    * - FE3
      - The Gaussian filter halves the peak's relative curvature, so an echo 10 dB stronger and 8 ms later moves the direct-path time about twice as far (Gold 511: 2.4 to 4.8 us).
      - medium
-     - A filter trade in the float64 model chose a Kaiser-windowed sinc cut off at 5.6 kHz, at least 60 dB down from 12 kHz, which loses less under the echo (511 chips: 4.98 us against 6.66 us for the Gaussian). Each multipath case reports the direct path or is listed with its figure, and the datapath specification gives the shortest code length for which the echo case holds.
+     - A filter trade in the float64 model chose a Kaiser-windowed sinc cut off at 5.6 kHz, at least 60 dB down from 12 kHz, which loses less under the echo (511 chips: 4.98 us against 6.66 us for the Gaussian). Each multipath case reports the direct path or is listed with its figure. The datapath specification gives the share of pings with the direct path reported and its worst error at every code length, over echo phases and lags, and no code length holds over all of them.
      - ``make bias-study`` (filter trade), ``top_multipath_127``, ``top_multipath_255``, ``top_multipath_511`` (long run)
    * - FE4
      - The plan gave only the loss of processing gain. At 0 dB per-sample SNR the rms arrival error rises with a narrower filter, by a factor of 1.28 for the Gaussian.
