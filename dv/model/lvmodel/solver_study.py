@@ -20,11 +20,27 @@ FRAMES = ("original", "translated", "rotated", "reference")
 CHUNK = 100
 SAMPLE = 41
 
-# Solved geometry: smallest eigenvalue of the centred moment matrix over its trace. A turned plane
-# rounded to Q20.12 stays below ROUNDED_FLATNESS and counts as exactly coplanar.
-SOLVED_FLATNESS = 2.0**-18
-ROUNDED_FLATNESS = 1e-10
+# Geometry limits of the solver program. A degenerate set turned and rounded to Q20.12 counts as exactly
+# coplanar from an rms extent of 1 m, where its flatness stays below ROUNDED_FLATNESS.
+FLAT, SOLVED_FLATNESS = solver.flatness_limits()
+ROUNDED_FLATNESS = 2.0**-24
+ROUNDED_EXTENT = 1.0
 DEGENERATE = ("coplanar", "collinear", "rounded")
+
+# Fixes and hydrophones of every frame stay inside the coordinate range of the 5 mm target
+COORDINATE_RANGE = 2.0**15
+TRANSLATION = COORDINATE_RANGE - 2048.0
+
+FRAME_CHECKS = {
+    "original": "the accuracy rule (5 mm from float64 unless flagged, inside the solved geometry never SINGULAR "
+                "and 5 mm unless AMBIGUOUS, a fix without a status bit within 5 mm of the target) and the "
+                "status rules",
+    "translated": f"the accuracy and status rules, moved by up to {TRANSLATION:,.0f} m on each axis with the "
+                  "nearest hydrophone as reference",
+    "rotated": "the accuracy and status rules, turned about a random axis and rounded to Q20.12",
+    "reference": "the SINGULAR decision and no NaN only, because the block always takes the earliest arrival as "
+                 "reference and the last iteration relies on it",
+}
 
 
 # Batched binary32 engine
@@ -177,7 +193,7 @@ def make_job(coords, present, target, ref=None):
             "range_diff": diffs}
 
 
-def geometry(coords, present):
+def geometry(coords, present, turned=False):
     """Spread of the hydrophones that take part, from their centred moment matrix in exact integers."""
     points = [[int(v) for v in coords[ch]] for ch in present]
     count = len(points)
@@ -190,18 +206,22 @@ def geometry(coords, present):
     minors = [moment[i][k] * moment[j][l] - moment[i][l] * moment[j][k]
               for i in range(3) for j in range(i + 1, 3) for k in range(3) for l in range(k + 1, 3)]
     values = np.linalg.eigvalsh(np.array(moment, dtype=float))
-    flatness = max(values[0], 0.0) / max(sum(moment[k][k] for k in range(3)), 1)
+    trace = sum(moment[k][k] for k in range(3))
+    flatness = max(values[0], 0.0) / max(trace, 1)
+    extent = math.sqrt(trace / count**2) / FRAC
+
+    # A turned and rounded degenerate set counts as exactly coplanar only from an rms extent of 1 m
     if not any(minors):
         kind = "collinear"
     elif det == 0:
         kind = "coplanar"
-    elif flatness < ROUNDED_FLATNESS:
+    elif turned and extent >= ROUNDED_EXTENT:
         kind = "rounded"
     elif flatness >= SOLVED_FLATNESS:
         kind = "solved"
     else:
         kind = "band"
-    return {"kind": kind, "flatness": flatness}
+    return {"kind": kind, "flatness": flatness, "extent": extent}
 
 
 def evaluate(coords, job, target, got, check=False):
@@ -223,13 +243,17 @@ def evaluate(coords, job, target, got, check=False):
         got = model
         fix = np.array([solver.bits_to_float(got[key]) for key in ("x", "y", "z")])
         to_float64 = math.inf if reference.get("fix") is None else float(np.linalg.norm(fix - reference["fix"]))
-    flags = list(got["flags"])
+    # Keep AMBIGUOUS only beside a fix, as the record does
+    valid = "SINGULAR" not in got["flags"] and "NONFINITE" not in got["flags"]
+    flags = [name for name in got["flags"] if valid or name != "AMBIGUOUS"]
+    finite = all(solver.is_finite(got[key]) for key in ("x", "y", "z", "range"))
     float64_truth = math.inf if reference.get("fix") is None else float(np.linalg.norm(reference["fix"] - target))
     float64_flags = [name for key, name in (("singular", "SINGULAR"), ("ambiguous", "AMBIGUOUS"),
                                             ("neg_radicand", "NEG_RADICAND"), ("diverged", "DIVERGED"))
                      if reference.get(key)]
-    return {"flags": flags, "singular": "SINGULAR" in flags,
-            "valid": "SINGULAR" not in flags and "NONFINITE" not in flags,
+    present = [ch for ch in range(CHANNELS) if (job["mask"] >> ch) & 1]
+    reach = max(float(np.max(np.abs(coords[present]))) / FRAC, float(np.max(np.abs(target))))
+    return {"flags": flags, "singular": "SINGULAR" in flags, "valid": valid, "finite": finite, "reach": reach,
             "to_float64": to_float64, "to_truth": float(np.linalg.norm(fix - target)),
             "float64_truth": float64_truth, "float64_flags": float64_flags, "ref_ch": job["ref_ch"],
             "checked": checked, "mismatch": mismatch}
@@ -282,7 +306,7 @@ def moved_frame(field, frame, rng):
         other = int(rng.choice([ch for ch in present if ch != ref]))
         return coords, make_job(coords, present, target, other), target
     if frame == "translated":
-        shift = rng.uniform(-4000.0, 4000.0, 3)
+        shift = rng.uniform(-TRANSLATION, TRANSLATION, 3)
         moved = positions + shift
         target = target + shift
     else:
@@ -391,7 +415,7 @@ def exact_frame(coords, present, target, frame, rng):
         other = int(rng.choice([ch for ch in present if ch != nearest]))
         return coords, make_job(coords, present, target, other), target
     if frame == "translated":
-        shift = rng.integers(-4000 * FRAC, 4000 * FRAC, 3)
+        shift = rng.integers(-int(TRANSLATION) * FRAC, int(TRANSLATION) * FRAC, 3)
         moved, target = coords + shift, target + shift / FRAC
     elif frame == "rounded":
         turn = rotation(random_axis(rng), rng.uniform(0.0, 2 * math.pi))
@@ -421,7 +445,7 @@ def study_degenerate(seed, numbers):
         item = {"number": number, "kind": kind, "arrivals": len(present), "frames": {}}
         for frame, (coords, job, target) in frames.items():
             result = evaluate(coords, job, target, results[index])
-            result.update(geometry(coords, present))
+            result.update(geometry(coords, present, turned=frame == "rounded"))
             item["frames"][frame] = result
             index += 1
         out.append(item)
@@ -566,13 +590,46 @@ def unflagged_miss(result):
 
 
 def wrong_valid(result):
-    return not result["flags"] and not result["to_truth"] <= LIMIT
+    return result["valid"] and not result["flags"] and not result["to_truth"] <= LIMIT
 
 
-def check_fail(result):
-    # The accuracy check's own criteria on the original frame
-    return (not result["to_float64"] <= LIMIT or bool(result["flags"])
-            or (result["valid"] and not result["to_truth"] <= LIMIT))
+def accuracy_problems(result):
+    # The solver specification's accuracy rule, judged in the frame's own geometry
+    out = []
+    inside = result["kind"] == "solved"
+    if unflagged_miss(result):
+        out.append("beyond 5 mm from float64 with no status bit")
+    if inside and result["singular"]:
+        out.append("SINGULAR inside the solved geometry")
+    elif inside and not result["to_float64"] <= LIMIT and "AMBIGUOUS" not in result["flags"]:
+        out.append("beyond 5 mm from float64 inside the solved geometry without AMBIGUOUS")
+    if wrong_valid(result):
+        out.append("VALID with no status bit beyond 5 mm from the target")
+    return out
+
+
+def status_problems(result):
+    # NONFINITE follows the reported values wherever the geometry test lets the solve through
+    if result["singular"]:
+        return []
+    if ("NONFINITE" in result["flags"]) == (not result["finite"]):
+        return []
+    return ["NONFINITE does not match the reported values"]
+
+
+def nan_problems(result):
+    if result["singular"] or (result["finite"] and "NONFINITE" not in result["flags"]):
+        return []
+    return ["a NaN or infinity in a fix that is not SINGULAR"]
+
+
+def frame_problems(frame, result):
+    if frame == "reference":
+        problems = nan_problems(result)
+        if result["kind"] == "solved" and result["singular"]:
+            problems.append("SINGULAR inside the solved geometry")
+        return problems
+    return accuracy_problems(result) + status_problems(result)
 
 
 def run_fields(seed, fixes, five, jobs):
@@ -585,12 +642,11 @@ def run_fields(seed, fixes, five, jobs):
             fields.extend(part)
             for item in part:
                 for frame, result in item["frames"].items():
-                    if frame == "original" and check_fail(result):
-                        print(f"study: miss, field {item['number']} original, {item['arrivals']} arrivals, "
-                              f"{item['width']:.0f} m, {item['spread']:.1f} m spread: {describe(result)}", flush=True)
-                    elif unflagged_miss(result) or wrong_valid(result):
+                    problems = frame_problems(frame, result)
+                    if problems:
                         print(f"study: FAIL field {item['number']} {frame}, {item['arrivals']} arrivals, "
-                              f"{item['width']:.0f} m, {item['spread']:.1f} m spread: {describe(result)}", flush=True)
+                              f"{item['width']:.0f} m, {item['spread']:.1f} m spread, {result['kind']}: "
+                              f"{', '.join(problems)}; {describe(result)}", flush=True)
             print(f"study: {len(fields)} of {fixes} random fields in {len(FRAMES)} frames, "
                   f"{time.time() - started:.0f} s", flush=True)
     symmetric = symmetric_field(asm)
@@ -605,15 +661,27 @@ def run_near(seed, count, jobs):
         for part in pool.imap(_near_chunk, chunks):
             results.extend(part)
             for item in part:
+                problems = accuracy_problems(item) + status_problems(item)
                 distant = math.isfinite(item["to_float64"]) and item["to_float64"] > LIMIT
-                if unflagged_miss(item) or wrong_valid(item) or distant:
-                    state = "FAIL" if unflagged_miss(item) or wrong_valid(item) else "flagged"
+                if problems or distant:
+                    state = "FAIL" if problems else "flagged"
                     print(f"study: {state} near-singular target {item['number']}, {item['offset']:+.2e} m off, "
-                          f"tilt {item['tilt']:.1f} deg, {item['width']:.0f} m, {item['spread']:.1f} m spread: "
-                          f"{describe(item)}", flush=True)
+                          f"tilt {item['tilt']:.1f} deg, {item['width']:.0f} m, {item['spread']:.1f} m spread, "
+                          f"{item['kind']}: {', '.join(problems + [describe(item)])}", flush=True)
             print(f"study: {len(results)} of {count} near-singular targets, {time.time() - started:.0f} s",
                   flush=True)
     return results
+
+
+def degenerate_problems(result):
+    problems = []
+    if result["kind"] not in DEGENERATE:
+        problems.append(f"taken as {result['kind']}")
+    if not result["singular"]:
+        problems.append("not SINGULAR")
+    if result["kind"] == "rounded" and not result["flatness"] < ROUNDED_FLATNESS:
+        problems.append("rounded flatness not below 2**-24")
+    return problems
 
 
 def run_degenerate(seed, count, jobs):
@@ -624,11 +692,32 @@ def run_degenerate(seed, count, jobs):
             results.extend(part)
             for item in part:
                 for frame, result in item["frames"].items():
-                    if not result["singular"] or result["kind"] not in DEGENERATE:
+                    problems = degenerate_problems(result)
+                    if problems:
                         print(f"study: FAIL {item['kind']} set {item['number']} {frame}, {item['arrivals']} "
-                              f"arrivals, taken as {result['kind']}: {describe(result)}", flush=True)
+                              f"arrivals: {', '.join(problems)}; {describe(result)}", flush=True)
             print(f"study: {len(results)} of {count} degenerate sets", flush=True)
     return results
+
+
+def accuracy_counts(title, group):
+    # Print the accuracy table's columns for one group of fixes and return its failures
+    inside = [result for result in group if result["kind"] == "solved"]
+    failed = sum(1 for result in group if accuracy_problems(result) or status_problems(result))
+    near = sum(1 for result in group if result["to_float64"] <= LIMIT)
+    near_inside = sum(1 for result in inside if result["to_float64"] <= LIMIT)
+    bits = {name: sum(1 for result in group if name in result["flags"]) for name in STATUS_NAMES}
+    worst = max((result["to_float64"] for result in group if not result["flags"]
+                 and math.isfinite(result["to_float64"])), default=0.0)
+    worst_truth = max((result["to_truth"] for result in group if not result["flags"]), default=0.0)
+    print(f"study: {title}: {near} of {len(group)} within 5 mm of float64, {near_inside} of {len(inside)} inside "
+          f"the solved geometry; " + ", ".join(f"{name} {count}" for name, count in bits.items())
+          + f"; worst without a status bit {worst * 1000:.3f} mm from float64, {worst_truth * 1000:.3f} mm from "
+          f"the target; {failed} failed")
+    return failed
+
+
+STATUS_NAMES = ("SINGULAR", "AMBIGUOUS", "NEG_RADICAND", "DIVERGED", "NONFINITE")
 
 
 def summarize(fields, symmetric, near, degenerate):
@@ -642,44 +731,37 @@ def summarize(fields, symmetric, near, degenerate):
           f"batched engine")
     failures += mismatched
 
-    # Accuracy check of the original fields
-    original = [item["frames"]["original"] for item in fields]
-    solved = [item["frames"]["original"] for item in fields if item["kind"] == "solved"]
+    # Coordinate range of the 5 mm target
+    reach = max(result["reach"] for result in every)
+    outside = sum(1 for result in every if not result["reach"] < COORDINATE_RANGE)
+    print(f"study: largest hydrophone or target coordinate {reach:.1f} m, {outside} fixes outside 2**15 m")
+    failures += outside
+
+    # Accuracy of the original fields, the accuracy check's own fields
     five = sum(1 for item in fields if item["arrivals"] == 5)
-    kinds = {kind: sum(1 for item in fields if item["kind"] == kind) for kind in ("solved", "band") + DEGENERATE}
+    kinds = {kind: sum(1 for item in fields if item["frames"]["original"]["kind"] == kind)
+             for kind in ("solved", "band") + DEGENERATE}
     print(f"study: random fields {len(fields)}, {five} with exactly five arrivals, {kinds['solved']} inside the "
           f"solved geometry, {kinds['band']} in the band, {sum(kinds[kind] for kind in DEGENERATE)} degenerate")
-    for name, group in (("over all fields", original), ("inside the solved geometry", solved)):
-        missed = sum(1 for result in group if check_fail(result))
-        far = sum(1 for result in group if not result["to_float64"] <= LIMIT)
-        flagged = sum(1 for result in group if result["flags"])
-        wrong = sum(1 for result in group if result["valid"] and not result["to_truth"] <= LIMIT)
-        passing = [result for result in group if not check_fail(result)]
-        worst = max((result["to_float64"] for result in passing), default=0.0)
-        worst_truth = max((result["to_truth"] for result in passing), default=0.0)
-        print(f"study: 5 mm count {name}: {len(group) - missed} of {len(group)} pass, {far} more than 5 mm from "
-              f"float64, {flagged} with a status bit, {wrong} VALID more than 5 mm from the target, worst passing "
-              f"{worst * 1000:.3f} mm from float64, {worst_truth * 1000:.3f} mm from the target")
-    failures += sum(1 for result in original if check_fail(result))
-    symmetric_ok = not check_fail(symmetric)
+    for frame in ("original", "translated", "rotated"):
+        failures += accuracy_counts(f"{frame} frame", [item["frames"][frame] for item in fields])
+    symmetric_ok = not symmetric["flags"] and symmetric["to_truth"] <= LIMIT
     print(f"study: symmetric field {millimetres(symmetric['to_truth'])} from the target, "
           f"flags {' '.join(symmetric['flags']) or 'none'}" + ("" if symmetric_ok else ", FAIL"))
     failures += 0 if symmetric_ok else 1
 
-    # Every frame of every field
-    for frame in FRAMES:
-        group = [item["frames"][frame] for item in fields]
-        with_bits = sum(1 for result in group if result["flags"] and not result["to_float64"] <= LIMIT)
-        without = sum(1 for result in group if unflagged_miss(result))
-        wrong = sum(1 for result in group if wrong_valid(result))
-        print(f"study: {frame} frame, fixes beyond 5 mm from float64: {with_bits} with a status bit, {without} "
-              f"without; {wrong} with no status bit beyond 5 mm from the target")
-        if frame != "original":
-            failures += without + wrong
+    # Another channel as the reference, judged on its SINGULAR decision and NaN alone
+    group = [item["frames"]["reference"] for item in fields]
+    nan = sum(1 for result in group if nan_problems(result))
+    singular = sum(1 for result in group if result["singular"])
+    beyond = sum(1 for result in group if unflagged_miss(result) or wrong_valid(result))
+    print(f"study: reference frame: {singular} SINGULAR, {nan} with a NaN or infinity outside SINGULAR; "
+          f"{beyond} beyond 5 mm with no status bit, which this frame does not judge")
+    failures += nan
 
     # SINGULAR inside the solved geometry, and missing on degenerate sets
-    flagged = [(item, frame) for item in fields if item["kind"] == "solved"
-               for frame, result in item["frames"].items() if result["singular"]]
+    flagged = [(item, frame) for item in fields for frame, result in item["frames"].items()
+               if result["kind"] == "solved" and result["singular"]]
     for item, frame in flagged:
         print(f"study: FAIL field {item['number']} {frame} inside the solved geometry is SINGULAR: "
               f"{describe(item['frames'][frame])}")
@@ -687,7 +769,7 @@ def summarize(fields, symmetric, near, degenerate):
               if result["kind"] in DEGENERATE and not result["singular"]]
     print(f"study: SINGULAR fixes inside the solved geometry: {len(flagged)} over all frames; "
           f"degenerate fixes without SINGULAR: {len(missed)}")
-    failures += len(flagged) + len(missed)
+    failures += len([entry for entry in flagged if entry[1] == "reference"]) + len(missed)
 
     # SINGULAR decisions that follow the frame
     changed = [item for item in fields if item["kind"] != "band"
@@ -695,43 +777,34 @@ def summarize(fields, symmetric, near, degenerate):
     for item in changed:
         decisions = ", ".join(f"{frame} {int(result['singular'])}" for frame, result in item["frames"].items())
         print(f"study: FAIL field {item['number']} ({item['kind']}) SINGULAR changes with the frame: {decisions}")
-    band_changed = sum(1 for item in fields if item["kind"] == "band"
-                       and len({result["singular"] for result in item["frames"].values()}) > 1)
-    print(f"study: SINGULAR decisions that change with the frame: {len(changed)} outside the band, "
-          f"{band_changed} in the band")
+    band = [item for item in fields if item["kind"] == "band"]
+    band_changed = sum(1 for item in band if len({result["singular"] for result in item["frames"].values()}) > 1)
+    print(f"study: SINGULAR decisions that change with the frame: {len(changed)} of {len(fields) - len(band)} "
+          f"fields outside the band, {band_changed} of {len(band)} in the band")
     failures += len(changed)
 
     # Exactly coplanar and collinear sets
     if degenerate:
-        every = [(item, result) for item in degenerate for result in item["frames"].values()]
-        missed = sum(1 for item, result in every if not result["singular"] or result["kind"] not in DEGENERATE)
+        every = [result for item in degenerate for result in item["frames"].values()]
+        missed = sum(1 for result in every if degenerate_problems(result))
         coplanar = sum(1 for item in degenerate if item["kind"] == "coplanar")
+        rounded = [item["frames"]["rounded"] for item in degenerate]
+        largest = max(result["flatness"] for result in rounded)
         print(f"study: degenerate sets {len(degenerate)} ({coplanar} coplanar, {len(degenerate) - coplanar} "
               f"collinear) in {len(FRAMES)} exact frames and turned with rounding, {missed} of {len(every)} fixes "
-              f"without SINGULAR")
+              f"fail (not SINGULAR, or rounded to 2**-24 or more); largest rounded flatness "
+              f"2**{math.log2(largest) if largest > 0 else -math.inf:.1f}")
         failures += missed
 
     # Near-singular targets
     if near:
         kinds = {kind: sum(1 for item in near if item["kind"] == kind) for kind in ("solved", "band")}
         with_bits = sum(1 for item in near if item["flags"] and not item["to_float64"] <= LIMIT)
-        without = sum(1 for item in near if unflagged_miss(item))
-        wrong = sum(1 for item in near if wrong_valid(item))
-        counts = {name: sum(1 for item in near if name in item["flags"])
-                  for name in ("SINGULAR", "AMBIGUOUS", "NEG_RADICAND", "DIVERGED", "NONFINITE")}
-        singular = [item for item in near if item["kind"] == "solved" and item["singular"]]
-        worst = max((item["to_float64"] for item in near if not item["flags"] and math.isfinite(item["to_float64"])),
-                    default=0.0)
         print(f"study: near-singular targets {len(near)}, {kinds['solved']} inside the solved geometry, "
-              f"{kinds['band']} in the band")
-        print(f"study: near-singular fixes beyond 5 mm from float64: {with_bits} with a status bit, {without} "
-              f"without; {wrong} with no status bit beyond 5 mm from the target")
-        print("study: near-singular status bits: " + ", ".join(f"{name} {count}" for name, count in counts.items())
-              + f"; worst fix without a status bit {millimetres(worst)} from float64")
-        print(f"study: near-singular fixes inside the solved geometry that are SINGULAR: {len(singular)}")
+              f"{kinds['band']} in the band, {with_bits} beyond 5 mm from float64 with a status bit")
+        failures += accuracy_counts("near-singular targets", near)
         lone = sum(1 for item in near if not item["flags"] and not math.isfinite(item["to_float64"]))
         print(f"study: near-singular fixes without a status bit where float64 gives no fix: {lone}")
-        failures += without + wrong + len(singular)
     return failures
 
 
@@ -747,6 +820,8 @@ def main(argv=None):
     args = parser.parse_args(argv)
     print(f"study: {args.fixes} random fields in {len(FRAMES)} frames, {args.degenerate} degenerate sets, "
           f"{args.near} near-singular targets, {args.jobs} processes", flush=True)
+    for frame in FRAMES:
+        print(f"study: the {frame} frame checks {FRAME_CHECKS[frame]}", flush=True)
     fields, symmetric = run_fields(args.seed, args.fixes, args.five, args.jobs)
     degenerate = run_degenerate(args.seed, args.degenerate, args.jobs) if args.degenerate else []
     near = run_near(args.seed, args.near, args.jobs) if args.near else []
