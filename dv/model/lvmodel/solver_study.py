@@ -643,10 +643,12 @@ def run_fields(seed, fixes, five, jobs):
             for item in part:
                 for frame, result in item["frames"].items():
                     problems = frame_problems(frame, result)
-                    if problems:
-                        print(f"study: FAIL field {item['number']} {frame}, {item['arrivals']} arrivals, "
+                    distant = math.isfinite(result["to_float64"]) and result["to_float64"] > LIMIT
+                    if problems or (distant and frame != "reference") or not result["finite"]:
+                        state = "FAIL" if problems else "flagged"
+                        print(f"study: {state} field {item['number']} {frame}, {item['arrivals']} arrivals, "
                               f"{item['width']:.0f} m, {item['spread']:.1f} m spread, {result['kind']}: "
-                              f"{', '.join(problems)}; {describe(result)}", flush=True)
+                              f"{', '.join(problems + [describe(result)])}", flush=True)
             print(f"study: {len(fields)} of {fixes} random fields in {len(FRAMES)} frames, "
                   f"{time.time() - started:.0f} s", flush=True)
     symmetric = symmetric_field(asm)
