@@ -96,15 +96,19 @@ the model operation by operation at the engine's issue port and write-back.
 The test plan, with the cover point of each feature, is `dv/testplan.rst`.
 
 `make solver-check` solves the 20,000 random fields of the solver's accuracy
-check (5,000 with five arrivals) as they are, and again translated, rotated
-about a random axis and with another channel as the reference. It then solves
-600 exactly coplanar or collinear sets at random tilts, each also moved without
-rounding and turned with rounding, and 1,200 five-arrival targets placed 1 um to 1 m off the singular
-surface in tilted and turned fields. The original fields keep the accuracy
-check's own rule. A degenerate set fails when it is not SINGULAR. Every
-other fix fails when it lies more than 5 mm from the float64 solve or the
-target with no status bit, when it is SINGULAR inside the solved geometry, or
-when its SINGULAR decision changes with the frame outside the band.
+check (5,000 with five arrivals) as they are, translated by up to 30,720 m on
+each axis, rotated about a random axis, and with another channel as the
+reference. It then solves 600 exactly coplanar or collinear sets at random
+tilts, each also moved without rounding and turned with rounding, and 1,200
+five-arrival targets placed 1 um to 1 m off the singular surface in tilted and
+turned fields. The original, translated and rotated fields and the
+near-singular targets are held to the accuracy and status rules of the solver
+specification. With another channel as the reference, only the SINGULAR
+decision and the absence of NaN are checked, because the block always takes the
+earliest arrival as the reference and the last Taylor iteration relies on it.
+A degenerate set fails when it is not SINGULAR, and so does a turned copy of
+one with an rms extent of 1 m or more. A SINGULAR decision outside the band
+must not change with the frame. The study prints what each frame checks.
 
 ## Measured results
 
@@ -128,8 +132,12 @@ printed by `make test`.
 | two overlapping 63-chip beacons | 7.1 us worst, every ping reported once | 2 us (timing use case) | `make test` (top_two_beacons) |
 | eight overlapping 511-chip beacons at 192 kS/s | 11.8 us worst, every ping reported, no frame late | 2 us (timing use case), no frame late | `make test-long` (top_realrate_8x511) |
 | fix against the float64 Chan-plus-Taylor solve, assembler check | 196 of 200 fixes within 5 mm, the other 4 SINGULAR and outside the solved geometry; 181 of 181 inside it; 0.052 mm worst without a status bit | 5 mm | `make test` (unit_solver_program) |
-| fix against the float64 solve, random fields up to 1 km, 2 to 200 m height spread, 5 to 8 arrivals | 19,429 of 20,000 fixes (5,000 with five arrivals) within 5 mm, the other 571 SINGULAR and outside the solved geometry; 17,947 of 17,947 inside it, 105 of them AMBIGUOUS; 0.093 mm worst without a status bit, none beyond 5 mm without one | 20,000 of 20,000 | `make solver-check` |
-| solver RTL against the model, engine write by engine write | 71 of 71 jobs, including former failures, near-singular five-arrival, coplanar at five tilts, collinear and ring-centre cases | all | `make test` (unit_solve) |
+| fix against the float64 solve, random fields up to 1 km, 2 to 200 m height spread, 5 to 8 arrivals | 19,429 of 20,000 fixes (5,000 with five arrivals) within 5 mm, the other 571 SINGULAR and outside the solved geometry; 17,947 of 17,947 inside it, 105 of them AMBIGUOUS; 0.093 mm worst without a status bit, none beyond 5 mm without one | 20,000 of 20,000 | `make solver-check` (original frame) |
+| the same fields translated by up to 30,720 m on each axis | 19,428 of 20,000 within 5 mm, the other 572 SINGULAR or AMBIGUOUS; 17,947 of 17,947 inside the solved geometry; 2.879 mm worst without a status bit | 5 mm | `make solver-check` (translated frame) |
+| the same fields rotated about a random axis | 19,412 of 20,000 within 5 mm; 17,941 of 17,948 inside the solved geometry, the other 7 AMBIGUOUS; 2 fields in the band VALID without a status bit, 4.14 and 7.96 m off (known issue) | 5 mm | `make solver-check` (rotated frame) |
+| five-arrival targets 1 um to 1 m off the singular surface, tilted and turned fields | 929 of 1,200 within 5 mm, 894 of the 1,054 inside the solved geometry; every fix beyond 5 mm flagged (1,099 AMBIGUOUS, 51 SINGULAR in all); 0.033 mm worst without a status bit | 5 mm unless flagged | `make solver-check` (near-singular study) |
+| SINGULAR decision over the original, translated, rotated and other-reference frames | the same in 17,947 of 17,947 fields outside the band, changed in 6 of the 2,053 in it; none SINGULAR inside the solved geometry; 3,000 of 3,000 coplanar and collinear fixes SINGULAR in five frames, largest rounded flatness 2**-36.4; no NaN with another reference | the same in every frame outside the band | `make solver-check` |
+| solver RTL against the model, engine write by engine write | 71 of 71 jobs, 161,210 engine writes compared, including former failures, near-singular five-arrival, coplanar at five tilts, collinear and ring-centre cases; 11 of 11 cases meet the specification's rules | all | `make test` (unit_solve), `make unit-solve` |
 | binary32 operations equal to softfloatpy | 227,015 of 227,015 vectors, and every engine operation of every solve in the top-level cases | all | `make test` (unit_fpe, trace check of every top case) |
 | fix records equal to the model, bit for bit | every record of every case | all | `make test` |
 | close of a window (its job queued in association) to the first beat of its record, measured by the testbench at the job queue | 20,000 cycles for every record, good, failed or aborted, also in close and abort bursts | constant, at most 20,000 | `make test` (latency check of every top case) |
@@ -191,7 +199,19 @@ other check of that test still fails the run.
   solver placed within 7 mm of float64 before the rule. The solved geometry,
   where a fix is guaranteed, starts at flatness 2**-17, so fields between the
   two may be flagged or not. The other 1,482 fields there were solved within
-  5 mm.
+  5 mm as they are.
+- Two fields of that band, rotated about a random axis in `make
+  solver-check`, are reported VALID with no status bit and metres off. Field
+  1267 has five arrivals (channels 0, 2, 4, 5 and 6), is 953 m across with
+  4.0 m of height spread and flatness 2**-18.5, and after the turn its target
+  lies at (513.518, 408.700, -316.489) m. A fix within 5 mm of the float64
+  solve or a status bit is expected. The solver program, stepped through
+  softfloatpy by the model, gives (508.454, 413.543, -320.273) m with no
+  status bit, 7.96 m off, while the float64 solve of the
+  same algorithm is 0.2 mm from the target. Field 16903 (six arrivals, 625 m,
+  flatness 2**-18.8) is 4.14 m off in the same way. The band is given no
+  accuracy target, but the accuracy rule fails every unflagged fix beyond
+  5 mm, so the check stays and `make solver-check` fails on these two.
 - That every exactly coplanar or collinear set is SINGULAR rests on the
   roundings that occur in the geometry test (14u at most in an adversarial
   search), not on its worst-case bound (79u for eight hydrophones), which lies
@@ -199,7 +219,8 @@ other check of that test still fails the run.
 - Targets near the surface on which a five-arrival solve is singular carry
   AMBIGUOUS, which leaves VALID set. The reported fix may then be the wrong
   root, metres to hundreds of metres off. In make solver-check 105 of the
-  20,000 fixes carry it, all within 5 mm of float64.
+  20,000 fixes carry it, all within 5 mm of float64, and 7 rotated copies
+  inside the solved geometry carry it 4.3 to 14.8 m off.
 - The record holds the fix as binary32 coordinates from the origin of the
   hydrophone coordinates, and their spacing is 7.8 mm from 65,536 m on, so the
   solver specification limits the 5 mm target to fixes within 2**15 m
@@ -207,6 +228,12 @@ other check of that test still fails the run.
   that spacing off with no status bit. A probe outside the make targets moved
   40 random fields by 100 km and by 400 km and found 14 and 38 fixes beyond
   5 mm (7.8 and 34.5 mm worst), none flagged.
+- The solver specification puts the rounding that the record's absolute
+  coordinates add below 2**15 m at 1.7 mm. The reference coordinates are
+  rounded to binary32 before the relative fix is added to them, so two
+  roundings of half a spacing can add up to 3.4 mm. `make solver-check` found
+  fixes 2.879 mm from float64 in fields translated by up to 30,720 m, against
+  0.093 mm for the same fields unmoved. They stay within the 5 mm target.
 - On the synthesized netlist, `make netlist-test` runs one short ping
   (top_netlist_ping) and passes, and top_regs_map passes too. The engine
   trace is not compared there, because the engine's write-backs lie inside a
