@@ -532,20 +532,22 @@ inside the solved geometry, with the count of every status bit. It also
 solves a mirror-symmetric field.
 
 ``make unit-solver-program`` runs 200 fixes (50 with five arrivals) in every
-test run. ``make solver-check`` runs 20,000 (5,000 with five arrivals) and
-takes about 5 minutes on two processes, so it is outside the regular run.
+test run. ``make solver-check`` runs 20,000 (5,000 with five arrivals), and
+the same fields translated, rotated and with another reference, and takes
+about 4 minutes on five processes, so it is outside the regular run.
 
 ============================  =====  ======  ==============  ===============  ========  =========  ==========  ======
 run                           fixes  inside  within 5 mm      inside, 5 mm     SINGULAR  AMBIGUOUS  worst (mm)  failed
 ============================  =====  ======  ==============  ===============  ========  =========  ==========  ======
-``make solver-check``         20000  17947   19429           17947            571       105        0.093       0
+``make solver-check``         20000  17947   19429           17947            571       105        0.093       0 (2)
 ``make unit-solver-program``  200    181     196             181              4         0          0.052       0
 ============================  =====  ======  ==============  ===============  ========  =========  ==========  ======
 
 "inside" counts the fields of the solved geometry, and "worst" is the largest
-distance from float64 of a fix without a status bit. Every fix beyond 5 mm in
-these runs carries SINGULAR, and every SINGULAR field lies outside the solved
-geometry. The two fixes that missed 5 mm before the geometry test (6.9 and
+distance from float64 of a fix without a status bit. The figure in
+parentheses counts the failures among the moved copies of the fields. Every
+unmoved fix beyond 5 mm in these runs carries SINGULAR, and every SINGULAR
+field lies outside the solved geometry. The two fixes that missed 5 mm before the geometry test (6.9 and
 5.8 mm, five arrivals in fields about 900 m across with 2 m of height spread)
 have flatness ``2**-22.1`` and ``2**-21.6`` and are now SINGULAR.
 
