@@ -537,7 +537,7 @@ the same fields translated, rotated and with another reference, and takes
 about 4 minutes on five processes, so it is outside the regular run.
 
 ============================  =====  ======  ==============  ===============  ========  =========  ==========  ======
-run                           fixes  inside  within 5 mm      inside, 5 mm     SINGULAR  AMBIGUOUS  worst (mm)  failed
+run                           fixes  inside  within 5 mm     inside, 5 mm     SINGULAR  AMBIGUOUS  worst (mm)  failed
 ============================  =====  ======  ==============  ===============  ========  =========  ==========  ======
 ``make solver-check``         20000  17947   19429           17947            571       105        0.093       0 (2)
 ``make unit-solver-program``  200    181     196             181              4         0          0.052       0
