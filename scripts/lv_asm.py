@@ -590,10 +590,17 @@ def range_start(blk, rows, theta, delta, mult, pivot, a33, trace, consts, zero, 
     u = blk.sel(second, steps[1], steps[0], name="u_start")
     p = [blk.fma(u, pb[k], theta[k], neg_a=True, name="p_start") for k in range(3)]
 
-    # Range start when A is near singular or step 2 met a negative radicand
-    near = blk.cmp("LT", square, zero, name="near_singular")
-    steer = blk.sel(near, square, radicand, name="steer")
-    use = blk.cmp("LT", steer, zero, name="use")
+    # Range start when A is near singular or step 2 met a negative radicand.
+    # Also take it when the fourth pivot is below 2**-17 of the scale that
+    # rounds it, because refinement then leaves theta metres off along the
+    # line and step 2 can start the iterations in another basin.
+    slope = blk.add(qa, one, name="line_slope")
+    scale = blk.fma(slope, trace, a33, name="line_scale")
+    unresolved = blk.mul(scale, consts["EPS"], name="pivot_unresolved")
+    half_pivot = blk.mul(pivot, consts["HALF"], name="half_pivot")
+    use = blk.cmp("LT", square, zero, name="use")
+    use = blk.cmp("LE", half_pivot, unresolved, sticky_on=use, name="use")
+    use = blk.cmp("LT", radicand, zero, sticky_on=use, name="use")
 
     # A disc below zero by less than its rounding is a double root, not a miss
     slack = blk.mul(blk.mul(qa, blk.mul(theta[3], theta[3])), consts["EPS"], name="disc_slack")
@@ -610,11 +617,10 @@ def range_start(blk, rows, theta, delta, mult, pivot, a33, trace, consts, zero, 
     # position whatever the root.
     lower = blk.cmp("LT", pivot, spread_b, name="pivot_lower")
     weight = blk.sel(lower, pivot, spread_b, name="range_weight")
-    slope = blk.add(qa, one, name="line_slope")
     fixed = blk.cmp("LT", slope, consts["EPS"], name="line_fixed")
     weight = blk.sel(fixed, inf, weight, name="range_weight")
     level = blk.sel(use, weight, inf, name="ambiguity_level")
-    floor = blk.mul(blk.fma(slope, trace, a33), blk.const("ULP"), name="ambiguity_floor")
+    floor = blk.mul(scale, blk.const("ULP"), name="ambiguity_floor")
     excess = blk.sub(level, floor, name="ambiguity_excess")
     return {"use": use, "p": p, "excess": excess}
 
@@ -1200,7 +1206,10 @@ def solve_float64(rel, d, count, iterations=TAYLOR_LOOPS + 1):
     result["singular"] = flatness_of(a[:3, :3]) <= consts["FLAT"]
     if result["singular"]:
         return result
-    square = pivots[3] <= a[3, 3] * consts[TAU_NAME]
+    pb = np.linalg.solve(a[:3, :3], a[:3, 3])
+    qa = pb @ pb - 1.0
+    scale = a[3, 3] + (qa + 1.0) * np.trace(a[:3, :3])
+    square = pivots[3] <= a[3, 3] * consts[TAU_NAME] or pivots[3] <= 2.0 * consts["EPS"] * scale
     floor = a[3, 3] * consts["EPS"] + consts["EPS"] ** 2
     if pivots[3] <= floor:
         # Same floored fourth pivot as the program, so theta stays on the line
@@ -1227,8 +1236,6 @@ def solve_float64(rel, d, count, iterations=TAYLOR_LOOPS + 1):
     chan = np.copysign(np.sqrt(np.maximum(sq, 0.0)), theta[:3])
 
     # Range start on the line theta_xyz - u pb, r = theta_r + u
-    pb = np.linalg.solve(a[:3, :3], a[:3, 3])
-    qa = pb @ pb - 1.0
     qb = theta[:3] @ pb + theta[3]
     mismatch = theta[3] ** 2 - theta[:3] @ theta[:3]
     disc = qb * qb + qa * mismatch
@@ -1247,7 +1254,7 @@ def solve_float64(rel, d, count, iterations=TAYLOR_LOOPS + 1):
     slack = qa * theta[3] ** 2 * consts["EPS"]
     result["neg_radicand"] = bool((disc + slack if use else np.min(sq)) < 0.0)
     result["range_start"] = bool(use)
-    noise = consts["ULP"] * (a[3, 3] + (qa + 1.0) * np.trace(a[:3, :3]))
+    noise = consts["ULP"] * scale
     result["ambiguous"] = bool(use and qa + 1.0 >= consts["EPS"]
                                and min(pivots[3], spread) <= noise)
 
