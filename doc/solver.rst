@@ -116,7 +116,9 @@ product ``cond(N) u`` with ``u = 2**-24`` is ``2**-7``. Every solve with N, or
 with the Gauss-Newton matrices that share its out-of-plane weakness, then keeps
 at least 7 correct bits in the out-of-plane direction, and each refinement or
 iteration shrinks the error by at least that factor. When f approaches u no
-bit of that direction survives.
+bit of that direction survives. Step 1 solves with A, which can be much worse
+conditioned than N along the line of the range start. The same bound of
+``2**-7`` decides there whether the range start is used (see Range start).
 
 The geometry test itself rounds. Its computed flatness can differ from f by at
 most about ``(9m + 7) u``, 79u for eight hydrophones, when every rounding takes
@@ -164,12 +166,12 @@ D_LO       20     bits 7:0 of ``job.range_diff[ch]``, zero extended
 The slot kinds (REL, D, D_HI, D_LO) give 0 for an absent slot. D_HI and D_LO
 are both exact in binary32 and add up to d exactly.
 
-=====  ============  ==========  ============================================
+=====  ============  ==========  =========================================================
 index  name          value       use
-=====  ============  ==========  ============================================
+=====  ============  ==========  =========================================================
 0      ONE           1.0         reciprocals
 1      HALF          0.5         halving, 0.5 / x reciprocals
-2      EPS           2**-18      pivot floor, radicand slack, line slope
+2      EPS           2**-18      pivot floor, radicand slack, line slope, range-start test
 3      THETA_MIN     2**-6       smallest step-1 coordinate used as a weight (m), and TAU
 4      MAGIC         6144.0      rounding to the 2**-11 m grid
 5      INF           +inf        cost before the first Taylor iteration
@@ -177,7 +179,7 @@ index  name          value       use
 7      MARGIN_ABS    2**-10 m2   DIVERGED test
 8      FLAT          2**-19      geometry test
 9      ULP           2**-24      ambiguity floor
-=====  ============  ==========  ============================================
+=====  ============  ==========  =========================================================
 
 Algorithm
 ---------
@@ -199,7 +201,8 @@ the covariance of the present hydrophones, which the geometry test below uses.
 
 The fourth pivot ``D4`` does not set a status bit. It is near zero when the
 target lies near the surface on which a five-arrival step 1 is singular. The
-job is then called near singular when ``D4 <= TAU A_33`` (TAU = 2**-6).
+job is then called near singular when ``D4 <= TAU A_33`` (TAU = 2**-6), or
+when ``D4 <= 2**-17 (A_33 + |p_b|^2 t)`` (see Range start).
 ``D4`` is replaced by ``EPS A_33 + EPS**2`` when it is no larger than that
 value. Below it, the binary32 ``D4`` is rounding noise, and the floor keeps
 theta finite and on the line that the range start follows, at a distance
@@ -261,6 +264,20 @@ whose range ``theta_r + u`` is negative or NaN is never chosen.
 The range start is used when the job is near singular or when a step-2
 radicand below is negative, and the Chan fix otherwise.
 
+The second test of near singular, ``D4 <= 2**-17 (A_33 + |p_b|^2 t)``, comes
+from binary32 conditioning. D4 is the weight of A along the line (in exact
+arithmetic it equals B below), and it is the difference of terms as large as
+``A_33 + |p_b|^2 t``, so the conditioning of A along the line is about their
+ratio. Below ``2**-17`` its product with u exceeds ``2**-7``, the bound of the
+solved geometry, and the refined theta keeps fewer than 7 correct bits of its
+place along the line. In a flat field the line is steep, so that place is
+metres of height. Step 2 would start the iterations from there, and they can
+converge to another minimum of the cost metres from the target with no status
+bit. The range start needs only the line itself, which the first three
+equations place to the accuracy of N. The test is made with ``D4 / 2`` against
+``EPS (A_33 + |p_b|^2 t)``, which is exact in scaling. It can hold inside the
+solved geometry as well as in the band.
+
 Two roots can fit equally well. Near the surface on which step 1 is singular
 (with exactly five arrivals) the linear equations leave the range free along
 the line, so both roots satisfy every equation to within rounding, and
@@ -304,7 +321,7 @@ clamped to 0 and steers the start to the range start. The step-2 fix is
 
 The Chan fix is the start that the iterations use: the step-2 fix, or the
 range start (Chan's closed form for as many equations as unknowns) when the
-job is near singular or step 2 met a negative radicand. NEG_RADICAND is set
+job is near singular by either test or step 2 met a negative radicand. NEG_RADICAND is set
 when the start used had a negative radicand, that is a step-2 radicand for
 the step-2 fix, or ``disc + EPS a theta_r^2 < 0`` for the range start. The
 slack covers the rounding of e, so a double root is not reported.
@@ -416,8 +433,8 @@ final      691            iteration 4 with its second solve, final cost, ambigui
 
 Every block ends when all of its results are written, so the loop and the
 block boundaries need no interlock. The fetch jumps from the last word of the
-loop body back to its first word twice. The ROM has 1747 words (76,868 bits)
-and the long table 49 entries (1,127 bits).
+loop body back to its first word twice. The ROM has 1752 words (77,088 bits)
+and the long table 50 entries (1,150 bits).
 
 The schedule is static: a main operation issued in cycle t is read from cycle
 t + 6, a divide or square root from cycle t + 16, and each long unit takes one
@@ -539,7 +556,7 @@ about 4 minutes on five processes, so it is outside the regular run.
 ============================  =====  ======  ==============  ===============  ========  =========  ==========  ======
 run                           fixes  inside  within 5 mm     inside, 5 mm     SINGULAR  AMBIGUOUS  worst (mm)  failed
 ============================  =====  ======  ==============  ===============  ========  =========  ==========  ======
-``make solver-check``         20000  17947   19429           17947            571       105        0.093       0 (2)
+``make solver-check``         20000  17947   19429           17947            571       105        0.093       0 (0)
 ``make unit-solver-program``  200    181     196             181              4         0          0.052       0
 ============================  =====  ======  ==============  ===============  ========  =========  ==========  ======
 
