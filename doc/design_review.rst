@@ -213,6 +213,8 @@ flatness test on the centred moment matrix) and added the AMBIGUOUS status bit
 was reviewed by one reviewer who had the requirements and the change plan.
 The plan proposed FLAT = 2**-20 with the solved geometry at 2**-18 and a 2 mm
 root-separation test, and G2 to G4 changed both.
+G8 was found later by ``make solver-check`` in the rotated frame, and its fix
+changed the range-start decision. It was not given a separate review.
 
 .. list-table::
    :header-rows: 1
@@ -258,3 +260,8 @@ root-separation test, and G2 to G4 changed both.
      - low
      - AMBIGUOUS is reported only on a VALID record, in the block and in the model, and a checker assertion holds it to that.
      - ``few`` in ``unit_solve``, ``top_few`` (``lv_solve_checker.a_ambiguous_valid``)
+   * - G8
+     - Fields in the band with a small fourth pivot, still above TAU A_33, were solved by step 2 from a theta that binary32 had not placed along the range-start line. Field 1267 of seed 1, rotated (five arrivals, 953 m across, flatness 2**-18.5, D4 = 0.018 A_33 but only 4.4u of ``A_33 + |p_b|^2 t``), left refinement with theta 6.8 m along the line from float64. The iterations then converged to another minimum of the cost (rms residual near 4 mm), and the record was VALID with no status bit 7.96 m off. Field 16903 (six arrivals, flatness 2**-18.8) was 4.14 m off the same way.
+     - high
+     - The range start is also used when ``D4 <= 2**-17 (A_33 + |p_b|^2 t)``, where the conditioning of A along the line times u exceeds the 2**-7 of the solved geometry. The float64 solve takes the same decision. The test adds two multiplies, and T_SOLVE stays 2,396 cycles. Both fields are now within 0.04 mm of float64.
+     - ``make solver-check`` (rotated frame), ``make unit-solver-program``
