@@ -134,10 +134,10 @@ printed by `make test`.
 | fix against the float64 Chan-plus-Taylor solve, assembler check | 196 of 200 fixes within 5 mm, the other 4 SINGULAR and outside the solved geometry; 181 of 181 inside it; 0.052 mm worst without a status bit | 5 mm | `make test` (unit_solver_program) |
 | fix against the float64 solve, random fields up to 1 km, 2 to 200 m height spread, 5 to 8 arrivals | 19,429 of 20,000 fixes (5,000 with five arrivals) within 5 mm, the other 571 SINGULAR and outside the solved geometry; 17,947 of 17,947 inside it, 105 of them AMBIGUOUS; 0.093 mm worst without a status bit, none beyond 5 mm without one | 20,000 of 20,000 | `make solver-check` (original frame) |
 | the same fields translated by up to 30,720 m on each axis | 19,428 of 20,000 within 5 mm, the other 572 SINGULAR or AMBIGUOUS; 17,947 of 17,947 inside the solved geometry; 2.879 mm worst without a status bit | 5 mm | `make solver-check` (translated frame) |
-| the same fields rotated about a random axis | 19,412 of 20,000 within 5 mm; 17,941 of 17,948 inside the solved geometry, the other 7 AMBIGUOUS; 2 fields in the band VALID without a status bit, 4.14 and 7.96 m off (known issue) | 5 mm | `make solver-check` (rotated frame) |
+| the same fields rotated about a random axis | 19,414 of 20,000 within 5 mm; 17,941 of 17,948 inside the solved geometry, the other 7 AMBIGUOUS; 0.134 mm worst without a status bit, none beyond 5 mm without one | 5 mm | `make solver-check` (rotated frame) |
 | five-arrival targets 1 um to 1 m off the singular surface, tilted and turned fields | 929 of 1,200 within 5 mm, 894 of the 1,054 inside the solved geometry; every fix beyond 5 mm flagged (1,099 AMBIGUOUS, 51 SINGULAR in all); 0.033 mm worst without a status bit | 5 mm unless flagged | `make solver-check` (near-singular study) |
 | SINGULAR decision over the original, translated, rotated and other-reference frames | the same in 17,947 of 17,947 fields outside the band, changed in 6 of the 2,053 in it; none SINGULAR inside the solved geometry; 3,000 of 3,000 coplanar and collinear fixes SINGULAR in five frames, largest rounded flatness 2**-36.4; no NaN with another reference | the same in every frame outside the band | `make solver-check` |
-| solver RTL against the model, engine write by engine write | 71 of 71 jobs, 161,210 engine writes compared, including former failures, near-singular five-arrival, coplanar at five tilts, collinear and ring-centre cases; 11 of 11 cases meet the specification's rules | all | `make test` (unit_solve), `make unit-solve` |
+| solver RTL against the model, engine write by engine write | 71 of 71 jobs, 161,280 engine writes compared, including former failures, near-singular five-arrival, coplanar at five tilts, collinear and ring-centre cases; 11 of 11 cases meet the specification's rules | all | `make test` (unit_solve), `make unit-solve` |
 | binary32 operations equal to softfloatpy | 227,015 of 227,015 vectors, and every engine operation of every solve in the top-level cases | all | `make test` (unit_fpe, trace check of every top case) |
 | fix records equal to the model, bit for bit | every record of every case | all | `make test` |
 | close of a window (its job queued in association) to the first beat of its record, measured by the testbench at the job queue | 20,000 cycles for every record, good, failed or aborted, also in close and abort bursts | constant, at most 20,000 | `make test` (latency check of every top case) |
@@ -200,18 +200,12 @@ other check of that test still fails the run.
   where a fix is guaranteed, starts at flatness 2**-17, so fields between the
   two may be flagged or not. The other 1,482 fields there were solved within
   5 mm as they are.
-- Two fields of that band, rotated about a random axis in `make
-  solver-check`, are reported VALID with no status bit and metres off. Field
-  1267 has five arrivals (channels 0, 2, 4, 5 and 6), is 953 m across with
-  4.0 m of height spread and flatness 2**-18.5, and after the turn its target
-  lies at (513.518, 408.700, -316.489) m. A fix within 5 mm of the float64
-  solve or a status bit is expected. The solver program, stepped through
-  softfloatpy by the model, gives (508.454, 413.543, -320.273) m with no
-  status bit, 7.96 m off, while the float64 solve of the
-  same algorithm is 0.2 mm from the target. Field 16903 (six arrivals, 625 m,
-  flatness 2**-18.8) is 4.14 m off in the same way. The band is given no
-  accuracy target, but the accuracy rule fails every unflagged fix beyond
-  5 mm, so the check stays and `make solver-check` fails on these two.
+- At a double root the rounding of the range start's discriminant can exceed
+  its slack, so a correct fix can carry NEG_RADICAND. In `make solver-check`
+  one rotated field in the band (field 11136, flatness 2**-17.8), which takes
+  the range start because its fourth pivot is below 2**-17 of its rounding
+  scale, is 0.045 mm from float64 with NEG_RADICAND (discriminant -539.9
+  against a slack of 538.8).
 - That every exactly coplanar or collinear set is SINGULAR rests on the
   roundings that occur in the geometry test (14u at most in an adversarial
   search), not on its worst-case bound (79u for eight hydrophones), which lies
