@@ -268,9 +268,9 @@ The second test of near singular, ``D4 <= 2**-17 (A_33 + |p_b|^2 t)``, comes
 from binary32 conditioning. D4 is the weight of A along the line (in exact
 arithmetic it equals B below), and it is the difference of terms as large as
 ``A_33 + |p_b|^2 t``, so the conditioning of A along the line is about their
-ratio. Below ``2**-17`` its product with u exceeds ``2**-7``, the bound of the
-solved geometry, and the refined theta keeps fewer than 7 correct bits of its
-place along the line. In a flat field the line is steep, so that place is
+ratio. When D4 is below ``2**-17`` of that scale, this conditioning times u
+exceeds ``2**-7``, the bound of the solved geometry, and the refined theta
+keeps fewer than 7 correct bits of its place along the line. In a flat field the line is steep, so that place is
 metres of height. Step 2 would start the iterations from there, and they can
 converge to another minimum of the cost metres from the target with no status
 bit. The range start needs only the line itself, which the first three
