@@ -214,7 +214,11 @@ was reviewed by one reviewer who had the requirements and the change plan.
 The plan proposed FLAT = 2**-20 with the solved geometry at 2**-18 and a 2 mm
 root-separation test, and G2 to G4 changed both.
 G8 was found later by ``make solver-check`` in the rotated frame, and its fix
-changed the range-start decision. It was not given a separate review.
+changed the range-start decision. That change was reviewed by one reviewer
+who had the requirements and the change plan, with rows G9 to G12 as the
+result. The reviewer's cases came from a binary32 model written from the plan,
+which does not follow the program's operations, so each was replayed through
+the operation list before it was acted on.
 
 .. list-table::
    :header-rows: 1
@@ -265,3 +269,23 @@ changed the range-start decision. It was not given a separate review.
      - high
      - The range start is also used when ``D4 <= 2**-17 (A_33 + |p_b|^2 t)``, where the conditioning of A along the line times u exceeds the 2**-7 of the solved geometry. The float64 solve takes the same decision. The test adds two multiplies, and T_SOLVE stays 2,396 cycles. Both fields are now within 0.04 mm of float64.
      - ``make solver-check`` (rotated frame), ``make unit-solver-program``
+   * - G9
+     - A job that the new test sends to the range start can get the wrong root with no status bit where step 2 found the right one: binary32 theta lies nearer the mirror root along the line, and the iterations settle there. The reviewer's model gave a six-arrival band field (flatness 2**-17.92) 3.27 m off, and 3 of 25,258 band fields worse and 4 better than under the old rule.
+     - high
+     - Replayed through the operation list, the reviewer's field is 0.015 mm from float64 under both the old and the new rule, because the refinement and the exact residuals place theta better than that model does. A probe outside the make targets ran 2,000 fields of the reviewer's generator (flatness 2**-20 to 2**-14, five to eight arrivals, turned) through the operation list with both programs and found no unflagged fix beyond 5 mm in either. The root is still chosen by the linear residual along the line. A choice by the TDOA cost at both roots, as suggested, needs two more residual vectors, for which T_SOLVE at most 2,400 leaves no room, so the mechanism stays possible and is listed as a known issue.
+     - ``band_mirror_root`` in ``unit_solve``, ``make solver-check`` (rotated frame)
+   * - G10
+     - The reason given for the test said that D4 is a difference of terms as large as ``A_33 + |p_b|^2 t``, which is not so (``p_b^T N p_b`` never exceeds A_33), and it claimed that the range start needs only the line, while its root choice uses the place of theta along it. The bound is on u, and the position moves ``|p_b|`` times as far.
+     - medium
+     - The solver specification (Range start) now gives the scale as the rounding of D4, says that the bound is on u and not on position, and drops the claim.
+     - solver specification, Range start
+   * - G11
+     - At a near-double root of the range start, the discriminant is a difference of terms of size ``b^2`` and its rounding can beat the fixed slack, so NEG_RADICAND is set on a correct fix (one band field in ``make solver-check``, 0.045 mm from float64).
+     - medium
+     - Not changed. A slack scaled to ``b^2 + |a e|`` needs a new derivation of its rounding and more schedule room. The bit is raised on a correct fix, never withheld from a wrong one, so no wrong data follows. Listed as a known issue.
+     - ``make solver-check`` (counts NEG_RADICAND on fixes within 5 mm)
+   * - G12
+     - Near the threshold of the test the float64 reference and the binary32 program can take different starts, so the 5 mm comparison then compares two paths of the algorithm.
+     - low
+     - The solver specification says so. ``make solver-check`` also judges every VALID fix against the target, so a wrong path in either solve is seen.
+     - ``make solver-check``

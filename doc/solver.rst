@@ -265,18 +265,24 @@ The range start is used when the job is near singular or when a step-2
 radicand below is negative, and the Chan fix otherwise.
 
 The second test of near singular, ``D4 <= 2**-17 (A_33 + |p_b|^2 t)``, comes
-from binary32 conditioning. D4 is the weight of A along the line (in exact
-arithmetic it equals B below), and it is the difference of terms as large as
-``A_33 + |p_b|^2 t``, so the conditioning of A along the line is about their
-ratio. When D4 is below ``2**-17`` of that scale, this conditioning times u
-exceeds ``2**-7``, the bound of the solved geometry, and the refined theta
-keeps fewer than 7 correct bits of its place along the line. In a flat field the line is steep, so that place is
-metres of height. Step 2 would start the iterations from there, and they can
-converge to another minimum of the cost metres from the target with no status
-bit. The range start needs only the line itself, which the first three
-equations place to the accuracy of N. The test is made with ``D4 / 2`` against
+from binary32 conditioning. D4 is the weight of A along the line
+(``A_33 - p_b^T N p_b``, which in exact arithmetic equals B below). Rounding N
+by u moves ``p_b^T N p_b`` by up to about ``u |p_b|^2 t``, and rounding A_33
+moves it by ``u A_33``, so ``A_33 + |p_b|^2 t`` is the scale of the rounding of
+D4. When D4 is below ``2**-17`` of that scale, the conditioning of A along the
+line times u exceeds ``2**-7``, the bound of the solved geometry, and the
+refined theta keeps fewer than 7 correct bits of its place along the line. In
+a flat field the line is steep, so that place is metres of height. Step 2
+would start the iterations from there, and they can converge to another
+minimum of the cost metres from the target with no status bit. The range
+start then chooses its root with the linear residual along the line, which
+does not need the place of theta on it. Note that the bound is on u, and a
+position moves ``|p_b|`` times as far as u along the line, so the test does not
+promise 7 bits of position. The test is made with ``D4 / 2`` against
 ``EPS (A_33 + |p_b|^2 t)``, which is exact in scaling. It can hold inside the
-solved geometry as well as in the band.
+solved geometry as well as in the band. The float64 reference solve takes its
+own decision by the same test, so near the threshold the two solves can take
+different starts, and the 5 mm check then compares two paths of the algorithm.
 
 Two roots can fit equally well. Near the surface on which step 1 is singular
 (with exactly five arrivals) the linear equations leave the range free along

@@ -160,6 +160,13 @@ SILENT_TARGETS = {
         [0, 2, 3, 6, 7], [-266.8793364121195, -24.349186624394026, -118.51668796532695]),
 }
 
+# A band field whose binary32 step 1 lies nearer the mirror root of the range start, from the review
+# of the range-start test
+BAND_MIRROR_ROOT = (
+    [[0, 0, 0], [-1137042, -965260, 982019], [-522837, -274600, 692689], [-1217923, -1840034, -177054],
+     [-1043213, -504305, 1485112], [-1216244, -2550547, -1241273], [0, 0, 0], [0, 0, 0]],
+    [0, 1, 2, 3, 4, 5], [-12.99221219, -257.08864995, -393.11699083])
+
 # An exactly coplanar turned set that gave a VALID fix 91 m off with no status bit
 COPLANAR_SILENT = (
     [[1171590, -623504, -958833], [731314, -428656, -684431], [24148, -95344, 606364],
@@ -196,6 +203,11 @@ def degenerate_cases(seed):
         shape = solver_study.geometry(coords, present)
         assert shape["kind"] == "solved", (name, shape)
         cases.append(make_case(name, coords, present, target, rng, expect="clean"))
+
+    # Band field near the range-start threshold
+    geom, present, target = BAND_MIRROR_ROOT
+    cases.append(make_case("band_mirror_root", np.array(geom, dtype=np.int64), present, np.array(target), rng,
+                           expect="no_silent_miss"))
 
     # Near-singular targets that had no status bit
     for name, (geom, present, target) in SILENT_TARGETS.items():

@@ -137,7 +137,7 @@ printed by `make test`.
 | the same fields rotated about a random axis | 19,414 of 20,000 within 5 mm; 17,941 of 17,948 inside the solved geometry, the other 7 AMBIGUOUS; 0.134 mm worst without a status bit, none beyond 5 mm without one | 5 mm | `make solver-check` (rotated frame) |
 | five-arrival targets 1 um to 1 m off the singular surface, tilted and turned fields | 929 of 1,200 within 5 mm, 894 of the 1,054 inside the solved geometry; every fix beyond 5 mm flagged (1,099 AMBIGUOUS, 51 SINGULAR in all); 0.033 mm worst without a status bit | 5 mm unless flagged | `make solver-check` (near-singular study) |
 | SINGULAR decision over the original, translated, rotated and other-reference frames | the same in 17,947 of 17,947 fields outside the band, changed in 6 of the 2,053 in it; none SINGULAR inside the solved geometry; 3,000 of 3,000 coplanar and collinear fixes SINGULAR in five frames, largest rounded flatness 2**-36.4; no NaN with another reference | the same in every frame outside the band | `make solver-check` |
-| solver RTL against the model, engine write by engine write | 71 of 71 jobs, 161,280 engine writes compared, including former failures, near-singular five-arrival, coplanar at five tilts, collinear and ring-centre cases; 11 of 11 cases meet the specification's rules | all | `make test` (unit_solve), `make unit-solve` |
+| solver RTL against the model, engine write by engine write | 72 of 72 jobs, 163,584 engine writes compared, including former failures, near-singular five-arrival, coplanar at five tilts, collinear and ring-centre cases; 12 of 12 cases meet the specification's rules | all | `make test` (unit_solve), `make unit-solve` |
 | binary32 operations equal to softfloatpy | 227,015 of 227,015 vectors, and every engine operation of every solve in the top-level cases | all | `make test` (unit_fpe, trace check of every top case) |
 | fix records equal to the model, bit for bit | every record of every case | all | `make test` |
 | close of a window (its job queued in association) to the first beat of its record, measured by the testbench at the job queue | 20,000 cycles for every record, good, failed or aborted, also in close and abort bursts | constant, at most 20,000 | `make test` (latency check of every top case) |
@@ -206,6 +206,15 @@ other check of that test still fails the run.
   the range start because its fourth pivot is below 2**-17 of its rounding
   scale, is 0.045 mm from float64 with NEG_RADICAND (discriminant -539.9
   against a slack of 538.8).
+- The range start chooses its root by the linear residual along its line,
+  which depends on where binary32 places the first step on that line. A
+  review of that choice, in a binary32 model that does not follow the
+  program's operations, found band fields whose start lay nearer the mirror
+  root and whose fix was metres off with no status bit. Replayed through the
+  operation list, its case is 0.015 mm from float64 (band_mirror_root in
+  unit_solve), and 2,000 fields of its kind gave no such fix, but the
+  mechanism is not ruled out. A choice by the TDOA cost at both roots needs
+  schedule room that T_SOLVE of at most 2,400 cycles does not leave.
 - That every exactly coplanar or collinear set is SINGULAR rests on the
   roundings that occur in the geometry test (14u at most in an adversarial
   search), not on its worst-case bound (79u for eight hydrophones), which lies
