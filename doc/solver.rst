@@ -134,10 +134,12 @@ search over coplanar lattice sets with the reference at the far edge reached
 
 Fields must also fit the number formats. Relative coordinates are exact up to
 2,048 m (see Ext sources), so a set wider than that can read as SINGULAR. The
-record carries absolute binary32 coordinates, whose rounding adds up to 1.7 mm
-to a fix whose coordinates stay below ``2**15`` m (32,768 m) in magnitude, and
-up to 3.4 mm below ``2**16`` m. The 5 mm target applies to fixes inside
-``2**15`` m.
+record carries absolute binary32 coordinates. The reference hydrophone's
+coordinates are rounded to binary32 before the relative fix is added to them,
+and the sum is rounded again, so each coordinate of a fix below ``2**14`` m
+(16,384 m) in magnitude can move by up to one spacing of 1.95 mm, and the fix
+by up to 3.4 mm. Below ``2**15`` m that doubles to 6.8 mm. The 5 mm target
+therefore applies to fixes and hydrophones inside ``2**14`` m.
 
 Ext sources
 -----------

@@ -28,7 +28,7 @@ ROUNDED_EXTENT = 1.0
 DEGENERATE = ("coplanar", "collinear", "rounded")
 
 # Fixes and hydrophones of every frame stay inside the coordinate range of the 5 mm target
-COORDINATE_RANGE = 2.0**15
+COORDINATE_RANGE = 2.0**14
 TRANSLATION = COORDINATE_RANGE - 2048.0
 
 FRAME_CHECKS = {
@@ -736,7 +736,7 @@ def summarize(fields, symmetric, near, degenerate):
     # Coordinate range of the 5 mm target
     reach = max(result["reach"] for result in every)
     outside = sum(1 for result in every if not result["reach"] < COORDINATE_RANGE)
-    print(f"study: largest hydrophone or target coordinate {reach:.1f} m, {outside} fixes outside 2**15 m")
+    print(f"study: largest hydrophone or target coordinate {reach:.1f} m, {outside} fixes outside {COORDINATE_RANGE:,.0f} m")
     failures += outside
 
     # Accuracy of the original fields, the accuracy check's own fields

@@ -226,17 +226,12 @@ other check of that test still fails the run.
   inside the solved geometry carry it 4.3 to 14.8 m off.
 - The record holds the fix as binary32 coordinates from the origin of the
   hydrophone coordinates, and their spacing is 7.8 mm from 65,536 m on, so the
-  solver specification limits the 5 mm target to fixes within 2**15 m
-  (32,768 m) of that origin. A field placed farther out gets fixes up to half
+  solver specification limits the 5 mm target to fixes within 2**14 m
+  (16,384 m) of that origin, where the two roundings of the reference's
+  coordinates and of their sum with the fix add up to 3.4 mm. A field placed farther out gets fixes up to half
   that spacing off with no status bit. A probe outside the make targets moved
   40 random fields by 100 km and by 400 km and found 14 and 38 fixes beyond
   5 mm (7.8 and 34.5 mm worst), none flagged.
-- The solver specification puts the rounding that the record's absolute
-  coordinates add below 2**15 m at 1.7 mm. The reference coordinates are
-  rounded to binary32 before the relative fix is added to them, so two
-  roundings of half a spacing can add up to 3.4 mm. `make solver-check` found
-  fixes 2.879 mm from float64 in fields translated by up to 30,720 m, against
-  0.093 mm for the same fields unmoved. They stay within the 5 mm target.
 - On the synthesized netlist, `make netlist-test` runs one short ping
   (top_netlist_ping) and passes, and top_regs_map passes too. The engine
   trace is not compared there, because the engine's write-backs lie inside a
