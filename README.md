@@ -96,7 +96,7 @@ the model operation by operation at the engine's issue port and write-back.
 The test plan, with the cover point of each feature, is `dv/testplan.rst`.
 
 `make solver-check` solves the 20,000 random fields of the solver's accuracy
-check (5,000 with five arrivals) as they are, translated by up to 30,720 m on
+check (5,000 with five arrivals) as they are, translated by up to 14,336 m on
 each axis, rotated about a random axis, and with another channel as the
 reference. It then solves 600 exactly coplanar or collinear sets at random
 tilts, each also moved without rounding and turned with rounding, and 1,200
@@ -133,7 +133,7 @@ printed by `make test`.
 | eight overlapping 511-chip beacons at 192 kS/s | 11.8 us worst, every ping reported, no frame late | 2 us (timing use case), no frame late | `make test-long` (top_realrate_8x511) |
 | fix against the float64 Chan-plus-Taylor solve, assembler check | 196 of 200 fixes within 5 mm, the other 4 SINGULAR and outside the solved geometry; 181 of 181 inside it; 0.052 mm worst without a status bit | 5 mm | `make test` (unit_solver_program) |
 | fix against the float64 solve, random fields up to 1 km, 2 to 200 m height spread, 5 to 8 arrivals | 19,429 of 20,000 fixes (5,000 with five arrivals) within 5 mm, the other 571 SINGULAR and outside the solved geometry; 17,947 of 17,947 inside it, 105 of them AMBIGUOUS; 0.093 mm worst without a status bit, none beyond 5 mm without one | 20,000 of 20,000 | `make solver-check` (original frame) |
-| the same fields translated by up to 30,720 m on each axis | 19,428 of 20,000 within 5 mm, the other 572 SINGULAR or AMBIGUOUS; 17,947 of 17,947 inside the solved geometry; 2.879 mm worst without a status bit | 5 mm | `make solver-check` (translated frame) |
+| the same fields translated by up to 14,336 m on each axis | 19,428 of 20,000 within 5 mm, the other 572 SINGULAR or AMBIGUOUS; 17,947 of 17,947 inside the solved geometry; 1.391 mm worst without a status bit | 5 mm | `make solver-check` (translated frame) |
 | the same fields rotated about a random axis | 19,414 of 20,000 within 5 mm; 17,941 of 17,948 inside the solved geometry, the other 7 AMBIGUOUS; 0.134 mm worst without a status bit, none beyond 5 mm without one | 5 mm | `make solver-check` (rotated frame) |
 | five-arrival targets 1 um to 1 m off the singular surface, tilted and turned fields | 929 of 1,200 within 5 mm, 894 of the 1,054 inside the solved geometry; every fix beyond 5 mm flagged (1,099 AMBIGUOUS, 51 SINGULAR in all); 0.033 mm worst without a status bit | 5 mm unless flagged | `make solver-check` (near-singular study) |
 | SINGULAR decision over the original, translated, rotated and other-reference frames | the same in 17,947 of 17,947 fields outside the band, changed in 6 of the 2,053 in it; none SINGULAR inside the solved geometry; 3,000 of 3,000 coplanar and collinear fixes SINGULAR in five frames, largest rounded flatness 2**-36.4; no NaN with another reference | the same in every frame outside the band | `make solver-check` |
