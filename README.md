@@ -149,11 +149,11 @@ printed by `make test`.
 | cover points of the checkers | 54 of 56 hit; 2 excluded with their reasons (see Known issues) | all | `make coverage` |
 | mutants (deliberate one-line faults, 34 rows drawn across all eight units) | 25 of 25 run killed; 3 proved equivalent by eqy, 2 waived with reasons, 1 does not build, 3 lines rewritten since the draw | all | `make mutants` |
 | frames processed once per code in index order; one arrival per detector window, closed within its bound; solver done a fixed number of cycles after start; no fix lost or duplicated under backpressure | proved unbounded by k-induction (k = 3 to 16) at 2 channels, 2 codes, 8 taps | proved | `make formal` |
-| synthesis, full size, ASAP7 slow corner at 450 MHz | 185,703 cells, 89,650 um2; worst slack +55.9 ps in the netlist (lv_fpe), +240.3 ps by the layout estimate | no negative slack | `make synth` |
+| synthesis, full size, ASAP7 slow corner at 450 MHz | 186,739 cells, 89,664 um2; worst slack +95.3 ps in the netlist, +267.3 ps by the layout estimate | no negative slack | `make synth` |
 | layout of each unit at full size, slow and fast corners | all eight units: every net routed, 0 DRC violations, worst setup +12.7 ps (lv_ddc, slow corner), worst hold +4.4 ps (lv_detect, fast corner); table in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr` |
 | routed unit netlists against the RTL | 8 of 8 units proved equivalent to the release RTL, each inside `lv_top` with the other units compared at their ports | proved | `make pnr` (pnr-equivalence) |
 | synthesized netlist from unknown state | every control output known one cycle into reset and for 200 cycles after it | known | `make netlist-reset` |
-| one 63-chip ping through the synthesized netlist in the four-state simulator (top_netlist_ping, 2,038,135 cycles) | record bit-exact with the model, every check passed but the engine trace, which the netlist does not give; 1,758 s for the whole target | record bit-exact | `make netlist-test` |
+| one 63-chip ping through the synthesized netlist in the four-state simulator (top_netlist_ping, 2,038,135 cycles) | record bit-exact with the model, every check passed but the engine trace, which the netlist does not give; 2,001 s for the whole target | record bit-exact | `make netlist-test` |
 
 ## Known issues
 
