@@ -5,7 +5,8 @@ SystemVerilog. It takes 24-bit sample frames from a synchronized hydrophone
 field, finds the first arrival of each BPSK beacon code on every channel,
 associates the arrivals of a ping into time differences and solves for the
 beacon position in binary32 arithmetic with a constant latency. It runs on one
-450 MHz clock, and ASAP7 is the reference technology.
+450 MHz clock, and ASAP7 is the reference technology. This is release 1.0,
+and its VERSION register reads 1.0.
 
 ```
  s_axis (frames)                                                    m_axis (fix records)
