@@ -111,6 +111,29 @@ A degenerate set fails when it is not SINGULAR, and so does a turned copy of
 one with an rms extent of 1 m or more. A SINGULAR decision outside the band
 must not change with the frame. The study prints what each frame checks.
 
+## Release 1.0
+
+Release 1.0 was signed off with the runs below, on the RTL of this release.
+Every figure of the results table that names one of these targets comes from
+these runs. The float64 studies (`make bias-study`, `make multipath-study`)
+use the model alone and were not repeated.
+
+| make target | result |
+| --- | --- |
+| `bash .ci/run` on a clean clone, with CI set and an empty HOME, 8 cores | all targets passed (lint, elab, formal, test, coverage, mutants) in 95 minutes, while the other sign-off runs shared the machine; the commits after it changed only documents and the coordinate range of `make solver-check` |
+| `make lint` | passed: Verilator -Wall and slang, at full and proof size |
+| `make elab` | passed: no latch, combinational loop, undriven or multiply driven net |
+| `make formal` | 9 of 9 proof and cover tasks passed |
+| `make test` | 54 tests: 48 passed, and 6 fail only their listed known-issue check |
+| `make coverage` | 99.7 % of 4,297 lines and 99.7 % of 4,136 branches, 57 of 57 cover points hit (top_ping_511 left out, as the target prints) |
+| `make mutants` | 25 of 25 mutants run killed; of the other 9 rows, 3 proved equivalent, 2 waived, 1 does not build and 3 lines were rewritten since the draw |
+| `make test-long` | 6 cases in 67 minutes on 3 jobs: 3 passed, and 3 fail only their listed known-issue check (top_realrate_8x511, top_latency_real, top_multipath_511) |
+| `make solver-check` | passed, 0 failed |
+| `make synth` | clock met, worst slack +95.3 ps in the netlist |
+| `make pnr` | all eight units laid out in one run, every net routed, no DRC violation, no negative slack at either corner, and all eight proved equivalent; `lv_solve` was laid out again after its microcode changed (see `syn/README.rst`) |
+| `make netlist-test` | passed: top_netlist_ping bit-exact on the gate netlist, 2,001 s |
+| `make netlist-reset` | passed |
+
 ## Measured results
 
 Each figure names the make target that measured it. The test names are those
@@ -146,8 +169,8 @@ printed by `make test`.
 | solve latency T_SOLVE | 2,396 cycles, constant | at most 2,400 | `make test` (unit_solver_program) |
 | correlator, one channel-sample at 511 chips | 2,045 cycles | at most 2,048 | `make test` (unit_corr) |
 | detector, cycles per update | 16.0 | 32 | `make test` (unit_detect_full) |
-| line and branch coverage of the RTL, generated tables excluded | 99.7 % of 4,276 lines, 99.7 % of 4,118 branches | 90 % | `make coverage` |
-| cover points of the checkers | 54 of 56 hit; 2 excluded with their reasons (see Known issues) | all | `make coverage` |
+| line and branch coverage of the RTL, generated tables excluded | 99.7 % of 4,297 lines, 99.7 % of 4,136 branches | 90 % | `make coverage` |
+| cover points of the checkers | 57 of 57 hit, none excluded | all | `make coverage` |
 | mutants (deliberate one-line faults, 34 rows drawn across all eight units) | 25 of 25 run killed; 3 proved equivalent by eqy, 2 waived with reasons, 1 does not build, 3 lines rewritten since the draw | all | `make mutants` |
 | frames processed once per code in index order; one arrival per detector window, closed within its bound; solver done a fixed number of cycles after start; no fix lost or duplicated under backpressure | proved unbounded by k-induction (k = 3 to 16) at 2 channels, 2 codes, 8 taps | proved | `make formal` |
 | synthesis, full size, ASAP7 slow corner at 450 MHz | 186,739 cells, 89,664 um2; worst slack +95.3 ps in the netlist, +267.3 ps by the layout estimate | no negative slack | `make synth` |
