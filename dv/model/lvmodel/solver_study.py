@@ -205,9 +205,8 @@ def geometry(coords, present, turned=False):
            + moment[0][2] * (moment[1][0] * moment[2][1] - moment[1][1] * moment[2][0]))
     minors = [moment[i][k] * moment[j][l] - moment[i][l] * moment[j][k]
               for i in range(3) for j in range(i + 1, 3) for k in range(3) for l in range(k + 1, 3)]
-    values = np.linalg.eigvalsh(np.array(moment, dtype=float))
     trace = sum(moment[k][k] for k in range(3))
-    flatness = max(values[0], 0.0) / max(trace, 1)
+    flatness = max(solver.assembler().flatness_of(moment), 0.0)
     extent = math.sqrt(trace / count**2) / FRAC
 
     # A turned and rounded degenerate set counts as exactly coplanar only from an rms extent of 1 m
