@@ -212,6 +212,37 @@ package lv_pkg;
     cycle_t close_cycle;
   } job_t;
 
+  // Carrier phase build of the detector and association, in turns of 2**-TURN_W
+  localparam int unsigned TURN_W = 16;
+  typedef logic [TURN_W-1:0] turn_t;
+
+  typedef struct packed {
+    det_kind_e kind;
+    logic [CODE_W-1:0] code;
+    logic [CH_W-1:0] ch;
+    tag_t time_tag;
+    epoch_t epoch;
+    logic cut;
+    logic overflow;
+    logic disc;
+    tag_t gap_lo;
+    tag_t gap_hi;
+    turn_t phase;
+  } det_phase_msg_t;
+
+  typedef struct packed {
+    logic [CODE_W-1:0] code;
+    logic bank;
+    tag_t t_ref;
+    logic [CH_W-1:0] ref_ch;
+    logic [MAX_CH-1:0] mask;
+    logic [3:0] count;
+    turn_t [MAX_CH-1:0] phase;
+    logic [MAX_CH-1:0][DT_W-1:0] dt;
+    job_flags_t flags;
+    cycle_t close_cycle;
+  } job_phase_t;
+
   // Solved record, before the queue adds its sequence number
   typedef struct packed {
     logic [STATUS_W-1:0] status;

@@ -72,6 +72,8 @@ interface lv_cfg_if #(
       output ev_arr_dropped, ev_duplicate
   );
 
+  modport phase(input nco_fword, cable_delay);
+
   modport monitor(
       input run, epoch, code_en, cycle, nco_fword, ddc_shift, cable_delay, code_len, code_chips,
       input w_det, holdoff, cfar_alpha, cfar_floor_mant, cfar_floor_exp, gate_shift,
