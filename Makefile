@@ -16,7 +16,9 @@ VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(COVER
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-CFLAGS -O2 -CFLAGS -Wno-unknown-warning-option
 
-CHECKERS := $(wildcard dv/checkers/*.sv)
+# The checker folder also holds the companion's checkers, so the Levee-TDOA
+# testbench takes its own from a list
+CHECKERS := $(shell cat dv/checkers/tdoa.f)
 TB_FILES := dv/tb/lv_tb_digitizer.sv dv/tb/lv_tb_apb.sv dv/tb/lv_tb_sink.sv dv/tb/lv_tb_monitor.sv \
 	dv/tb/lv_tb_trace.sv dv/tb/lv_tb_queue.sv dv/tb/lv_tb.sv
 
@@ -56,7 +58,7 @@ synth:
 # Top-level testbench
 tb: $(BUILD)/tb/Vlv_tb
 
-$(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null | grep -v '^+') $(CHECKERS) $(TB_FILES) $(wildcard rtl/*.svh)
+$(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) dv/checkers/tdoa.f $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null | grep -v '^+') $(CHECKERS) $(TB_FILES) $(wildcard rtl/*.svh)
 	@mkdir -p $(BUILD)
 	@echo "tb: building the top-level testbench"
 	$(VERILATOR_BUILD) --top-module lv_tb -Mdir $(BUILD)/tb -o Vlv_tb \
