@@ -28,7 +28,7 @@ include tools/tools.mk
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_SDC := syn/lv_top.sdc
 
-.PHONY: all lint elab test test-long coverage synth tb clean
+.PHONY: all lint elab test test-long coverage synth tb usbl-tb clean
 
 all: lint elab test
 
@@ -64,6 +64,19 @@ $(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) dv/checkers/tdoa.f $(shell cat $(RTL_F) 
 	$(VERILATOR_BUILD) --top-module lv_tb -Mdir $(BUILD)/tb -o Vlv_tb \
 		-f $(RTL_F) -f $(MACRO_F) $(CHECKERS) $(TB_FILES) > $(BUILD)/tb.log 2>&1 \
 		|| (tail -40 $(BUILD)/tb.log; exit 1)
+
+# Levee-USBL top-level testbench
+USBL_TB_LISTS := rtl/lv_usbl_top.f $(MACRO_F) dv/checkers/usbl.f dv/tb/lv_usbl_tb.f
+USBL_TB_SOURCES = $(wildcard $(filter-out -% +%,$(shell cat $(USBL_TB_LISTS) 2>/dev/null)))
+
+usbl-tb: $(BUILD)/usbl_tb/Vlv_usbl_tb
+
+$(BUILD)/usbl_tb/Vlv_usbl_tb: $(USBL_TB_LISTS) $(USBL_TB_SOURCES) $(wildcard rtl/*.svh)
+	@mkdir -p $(BUILD)
+	@echo "usbl-tb: building the Levee-USBL top-level testbench"
+	$(VERILATOR_BUILD) --top-module lv_usbl_tb -Mdir $(BUILD)/usbl_tb -o Vlv_usbl_tb \
+		$(addprefix -f ,$(USBL_TB_LISTS)) > $(BUILD)/usbl_tb.log 2>&1 \
+		|| (tail -40 $(BUILD)/usbl_tb.log; exit 1)
 
 # Every self-checking test
 test:
