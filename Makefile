@@ -78,9 +78,9 @@ $(BUILD)/usbl_tb/Vlv_usbl_tb: $(USBL_TB_LISTS) $(USBL_TB_SOURCES) $(wildcard rtl
 		$(addprefix -f ,$(USBL_TB_LISTS)) > $(BUILD)/usbl_tb.log 2>&1 \
 		|| (tail -40 $(BUILD)/usbl_tb.log; exit 1)
 
-# Every self-checking test
+# Every self-checking test, built with coverage, which stays in $(BUILD)/cov/data
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)
 
 # Mutation testing of every unit, each mutant against the test named in its row
 MUTANT_UNITS ?= fpe corr detect assoc ingest ddc regs solve
@@ -113,11 +113,10 @@ formal:
 
 # Cases too long for every run
 test-long:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --long
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --long --build $(BUILD)
 
-# Line and branch coverage of the RTL over the tests
+# Line, branch and cover-point coverage of the last make test, run again by none
 coverage:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --coverage
 	$(PYTHON) dv/coverage_report.py $(BUILD)/cov
 
 clean:

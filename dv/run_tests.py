@@ -3,17 +3,23 @@
 
 import argparse
 import concurrent.futures
+import json
 import os
 import pathlib
 import re
+import shutil
 import subprocess
 import sys
 import time
+import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-BUILD = ROOT / "build"
+DEFAULT_BUILD = ROOT / "build"
+BUILD = DEFAULT_BUILD
 LOGS = BUILD / "logs"
+CASES = ROOT / "dv" / "tests" / "cases"
 MODEL_ENV = {"PYTHONPATH": str(ROOT / "dv" / "model")}
+COVERAGE_FLAGS = "--coverage-line --coverage-user"
 
 # Unit testbenches: name, then the commands run in order from the repository root
 UNIT_TESTS = {
@@ -26,9 +32,13 @@ UNIT_TESTS = {
     "unit_solver_program": ["make --no-print-directory unit-solver-program"],
     "unit_solve": ["make --no-print-directory unit-solve JOBS=2"],
     "tables": ["make --no-print-directory check-tables"],
+    "unit_cordic": ["make --no-print-directory unit-cordic JOBS=2"],
+    "unit_unwrap": ["make --no-print-directory unit-unwrap JOBS=2"],
+    "unit_dir": ["make --no-print-directory unit-dir JOBS=2"],
+    "unit_dir_program": ["make --no-print-directory unit-dir-program"],
 }
 
-# Top-level cases, each a definition in dv/tests/cases
+# Top-level cases of lv_top, each a definition in dv/tests/cases
 TOP_CASES = [
     "ping_511",
     "ping_63",
@@ -80,16 +90,68 @@ TOP_CASES = [
 # Cases that run for tens of minutes, outside the regular run (make test-long)
 LONG_CASES = ["realrate_8x511", "commit_1km", "sweep_255", "ping_511_18k", "multipath_511", "latency_real"]
 
+# Testbench of each top level: make target, binary under the build folder, model and checker
+TOPS = {
+    "tdoa": {"target": "tb", "binary": "tb/Vlv_tb",
+             "cases": "lvmodel.cases", "check": "lvmodel.check"},
+    "usbl": {"target": "usbl-tb", "binary": "usbl_tb/Vlv_usbl_tb",
+             "cases": "lvmodel.usbl_cases", "check": "lvmodel.usbl_check"},
+}
+
 # Tests started ahead of the rest because they take the longest
 FIRST = ["top_ping_511", "top_multipath_255", "top_sweep_127", "top_snr_0db", "top_sweep_63"]
 
-# Tests left out of the coverage run, with the reason
-COVERAGE_LEFT_OUT = {
-    "top_ping_511": "it runs in make test already, and its 134 million cycles would more than double "
-                    "the coverage run",
+# Tests that run in the plain build when coverage is collected, with the reason
+PLAIN_BUILD = {
+    "top_ping_511": "its 134 million cycles take about 1,700 s in the plain build, and coverage would "
+                    "more than double that and make it the longest path of the run",
+}
+
+# Tests that run no simulation, so they leave no coverage data, with the reason
+NO_COVERAGE_DATA = {
+    "unit_solver_program": "it checks the solver program with the assembler in Python",
+    "tables": "it compares the generated tables with their generators",
+    "unit_dir_program": "it checks the direction program with the assembler in Python",
 }
 
 TIMEOUT_SECONDS = 3000
+
+
+def usbl_cases():
+    # Sort the lv_usbl_top cases into the regular and the long run
+    regular, long_cases, notes = [], [], []
+    for path in sorted(CASES.glob("usbl_*.json")):
+        try:
+            flag = json.loads(path.read_text()).get("long", False)
+        except (OSError, ValueError, AttributeError) as error:
+            notes.append(f"{path.name} is not a readable case definition ({error}), so it runs in "
+                         "make test, where its model step will fail")
+            flag = False
+        if not isinstance(flag, bool):
+            notes.append(f"{path.name} gives \"long\" as {flag!r}, not true or false, so it runs in "
+                         "make test")
+            flag = False
+        (long_cases if flag else regular).append(path.stem)
+    return regular, long_cases, notes
+
+
+def usbl_seed(case):
+    # Take the seed from the case name, so that adding a case leaves the others' seeds alone
+    return zlib.crc32(case.encode()) % 1000000 + 1
+
+
+def suite_tests(long=False):
+    # List every test of make test, or of make test-long, in a fixed order
+    regular_usbl, long_usbl, _ = usbl_cases()
+    tests = {}
+    if not long:
+        for name, commands in UNIT_TESTS.items():
+            tests[name] = {"kind": "unit", "commands": commands}
+    for index, case in enumerate(LONG_CASES if long else TOP_CASES):
+        tests[f"top_{case}"] = {"kind": "top", "top": "tdoa", "case": case, "seed": index + 1}
+    for case in long_usbl if long else regular_usbl:
+        tests[f"top_{case}"] = {"kind": "top", "top": "usbl", "case": case, "seed": usbl_seed(case)}
+    return tests
 
 
 def read_known_issues():
@@ -106,6 +168,12 @@ def read_known_issues():
                 raise ValueError(f"{path.name} line {number} does not give a test, a check and a reason")
             known.setdefault(parts[0], {})[parts[1]] = parts[2]
     return known
+
+
+def shown(path):
+    # Name a path from the repository root where it lies inside it
+    path = pathlib.Path(path)
+    return str(path.relative_to(ROOT)) if ROOT in path.parents else str(path)
 
 
 def run_command(command, env, log):
@@ -204,15 +272,33 @@ def run_top_case(name, commands, env_extra, excused):
     return {"state": "known", "failed": failed}, seconds
 
 
-def top_case_commands(case, seed, build, coverage_dir=None):
-    out = build / "cases" / case
-    coverage = f" +verilator+coverage+file+{coverage_dir}/top_{case}.dat" if coverage_dir else ""
+def top_case_commands(test, build, data_file=None):
+    top = TOPS[test["top"]]
+    out = build / "cases" / test["case"]
+    coverage = f" +verilator+coverage+file+{data_file}" if data_file else ""
     return [
-        f"{sys.executable} -m lvmodel.cases --case {case} --out {out}",
-        f"{build}/tb/Vlv_tb +case={out} +verilator+rand+reset+2 +verilator+seed+{seed}{coverage}",
-        f"{sys.executable} -m lvmodel.check {out}",
+        f"{sys.executable} -m {top['cases']} --case {test['case']} --out {out}",
+        f"{build / top['binary']} +case={out} +verilator+rand+reset+2 "
+        f"+verilator+seed+{test['seed']}{coverage}",
+        f"{sys.executable} -m {top['check']} {out}",
         out,
     ]
+
+
+def make_command(target, jobs, build):
+    # Pass the build folder on only where it is not the default, because the
+    # floating-point unit's own makefile takes BUILD as its object folder
+    command = f"make --no-print-directory {target} JOBS={jobs}"
+    return command if build == DEFAULT_BUILD else f"{command} BUILD={build}"
+
+
+def run_build(target, jobs, build, env_extra, log_path):
+    # Build one top-level testbench, its output in its own log
+    env = {**os.environ, **env_extra}
+    start = time.monotonic()
+    with log_path.open("w") as log:
+        code = run_command(make_command(target, jobs, build), env, log)
+    return code, time.monotonic() - start
 
 
 LIMITED = re.compile(r"(-?\d+(?:\.\d+)?)\s*(\S*)\s*\(limit ([^)]*)\)")
@@ -234,56 +320,58 @@ def excused_figures(name, kind):
 
 
 def summary_lines(name):
-    lines = (LOGS / f"{name}.log").read_text(errors="replace").splitlines()
+    path = LOGS / f"{name}.log"
+    if not path.exists():
+        return []
+    lines = path.read_text(errors="replace").splitlines()
     keep = [line for line in lines if "measured" in line or "passed" in line.lower()]
     return keep[-3:]
+
+
+def prepare_data(data, tests, whole_suite):
+    # Clear the data of the tests about to run; a whole run clears every folder
+    data.mkdir(parents=True, exist_ok=True)
+    if whole_suite:
+        for item in data.iterdir():
+            if item.is_dir():
+                shutil.rmtree(item)
+            else:
+                item.unlink()
+    for name in tests:
+        shutil.rmtree(data / name, ignore_errors=True)
+        (data / name).mkdir()
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", nargs="*", default=None)
-    parser.add_argument("--long", action="store_true", help="run only the long cases")
-    parser.add_argument("--coverage", action="store_true",
-                        help="build with line and branch coverage into build/cov")
+    parser.add_argument("--long", action="store_true",
+                        help="run only the long cases, without coverage")
+    parser.add_argument("--no-coverage", action="store_true",
+                        help="build without coverage and keep no coverage data")
+    parser.add_argument("--build", type=pathlib.Path, default=DEFAULT_BUILD,
+                        help="build folder, by default build/ of the repository")
     args = parser.parse_args()
 
-    global LOGS
-    build = BUILD
-    coverage_env = {}
-    make_extra = ""
-    coverage_dir = None
-    if args.coverage:
-        build = BUILD / "cov"
-        LOGS = build / "logs"
-        coverage_dir = build / "data"
-        coverage_dir.mkdir(parents=True, exist_ok=True)
-        for stale in coverage_dir.glob("*.dat"):
-            stale.unlink()
-        coverage_env = {"COVERAGE_FLAGS": "--coverage-line --coverage-user",
-                        "COVERAGE_DIR": str(coverage_dir)}
-        make_extra = f" BUILD={build}"
+    global BUILD, LOGS
+    BUILD = args.build.resolve()
+    LOGS = BUILD / "logs"
     LOGS.mkdir(parents=True, exist_ok=True)
+    coverage = not (args.no_coverage or args.long)
+    coverage_build = BUILD / "cov"
+    data = coverage_build / "data"
     try:
         known = read_known_issues()
     except ValueError as error:
         print(f"known issues: {error}")
         return 1
 
-    tests = {}
-    unit_tests = {} if args.long else UNIT_TESTS
-    top_cases = LONG_CASES if args.long else TOP_CASES
-    for name, commands in unit_tests.items():
-        commands = [command + make_extra if command.startswith("make ") else command
-                    for command in commands]
-        tests[name] = ("unit", commands, dict(coverage_env))
-    for index, case in enumerate(top_cases):
-        tests[f"top_{case}"] = ("top", top_case_commands(case, index + 1, build, coverage_dir),
-                                {**MODEL_ENV, **coverage_env})
-    if args.coverage:
-        for name, reason in COVERAGE_LEFT_OUT.items():
-            if tests.pop(name, None):
-                print(f"coverage: {name} left out, because {reason}")
+    _, _, case_notes = usbl_cases()
+    for note in case_notes:
+        print(f"note: {note}")
+    tests = suite_tests(args.long)
+    whole_suite = not args.only
     if args.only:
         unknown = sorted(set(args.only) - set(tests))
         if unknown:
@@ -293,49 +381,109 @@ def main():
     if not tests:
         print("no tests selected")
         return 1
-    stale = sorted(name for name in known if name.startswith("top_") and name[4:] not in
-                   TOP_CASES + LONG_CASES)
-    for name in stale:
+    listed = set(suite_tests(False)) | set(suite_tests(True))
+    for name in sorted(name for name in known if name.startswith("top_") and name not in listed):
         print(f"note: known issue entry {name} names no test of this suite, so it excuses nothing")
 
-    if any(name.startswith("top_") for name in tests):
-        print("building the top-level testbench", flush=True)
-        command = ["make", "--no-print-directory", "tb", f"JOBS={args.jobs}"]
-        if args.coverage:
-            command.append(f"BUILD={build}")
-        result = subprocess.run(command, cwd=ROOT, env={**os.environ, **coverage_env})
-        if result.returncode != 0:
-            print("testbench build failed")
-            print(f"0 passed, {len(tests)} failed")
-            return 1
+    # Choose the build of every test
+    if coverage:
+        print(f"collecting line, branch and cover-point coverage in {shown(data)}", flush=True)
+        prepare_data(data, tests, whole_suite)
+        for name, reason in PLAIN_BUILD.items():
+            if name in tests:
+                print(f"{name} runs in the plain build without coverage, because {reason}", flush=True)
+    elif args.long:
+        print("running the long cases in the plain build, without coverage", flush=True)
+    else:
+        print("running in the plain build, without coverage", flush=True)
+    coverage_env = {"COVERAGE_FLAGS": COVERAGE_FLAGS}
+    jobs_of = {}
+    builds = {}
+    for name, test in tests.items():
+        covered = coverage and name not in PLAIN_BUILD
+        build = coverage_build if covered else BUILD
+        env = dict(coverage_env, COVERAGE_DIR=str(data / name)) if covered else {}
+        if test["kind"] == "unit":
+            extra = "" if build == DEFAULT_BUILD else f" BUILD={build}"
+            commands = [command + extra if command.startswith("make ") else command
+                        for command in test["commands"]]
+            jobs_of[name] = ("unit", commands, env, None)
+            continue
+        data_file = data / name / f"{name}.dat" if covered else None
+        key = (test["top"], covered)
+        builds.setdefault(key, [])
+        builds[key].append(name)
+        jobs_of[name] = ("top", top_case_commands(test, build, data_file), {**MODEL_ENV, **env}, key)
 
     # Start the longest tests first so that they overlap the short ones
-    order = sorted(tests, key=lambda name: name not in FIRST)
-    print(f"running {len(tests)} tests on {args.jobs} workers", flush=True)
+    def priority(name):
+        return (FIRST.index(name) if name in FIRST else len(FIRST), list(tests).index(name))
+
+    outcomes = {}
     passed, failed, known_failed = [], [], []
+
+    def report(name, outcome, seconds):
+        outcomes[name] = outcome
+        state = {"pass": "PASS", "fail": "FAIL", "known": "FAIL (known issue)"}[outcome["state"]]
+        {"pass": passed, "fail": failed, "known": known_failed}[outcome["state"]].append(name)
+        print(f"{state:20s} {name} ({seconds:.0f} s, log {shown(LOGS / f'{name}.log')})", flush=True)
+        if outcome.get("reason"):
+            print(f"    {outcome['reason']}", flush=True)
+        for kind in sorted(outcome.get("failed", {})):
+            if kind in known.get(name, {}):
+                print(f"    excused {kind}: {excused_figures(name, kind)}", flush=True)
+        for line in summary_lines(name):
+            print(f"    {line}", flush=True)
+        if coverage and (data / name).is_dir():
+            (data / name / "verdict.txt").write_text(f"{state}\n")
+
+    print(f"running {len(tests)} tests and {len(builds)} testbench builds on {args.jobs} workers",
+          flush=True)
+    queue = sorted((name for name in tests if jobs_of[name][0] == "unit"), key=priority)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for name in order:
-            kind, commands, env = tests[name]
-            if kind == "top":
-                future = pool.submit(run_top_case, name, commands, env, known.get(name, {}))
-            else:
-                future = pool.submit(run_commands, name, commands, env)
-            futures[future] = name
-        for future in concurrent.futures.as_completed(futures):
-            name = futures[future]
-            outcome, seconds = future.result()
-            state = {"pass": "PASS", "fail": "FAIL", "known": "FAIL (known issue)"}[outcome["state"]]
-            {"pass": passed, "fail": failed, "known": known_failed}[outcome["state"]].append(name)
-            print(f"{state:20s} {name} ({seconds:.0f} s, log {LOGS.relative_to(ROOT)}/{name}.log)",
-                  flush=True)
-            if outcome.get("reason"):
-                print(f"    {outcome['reason']}", flush=True)
-            for kind in sorted(outcome.get("failed", {})):
-                if kind in known.get(name, {}):
-                    print(f"    excused {kind}: {excused_figures(name, kind)}", flush=True)
-            for line in summary_lines(name):
-                print(f"    {line}", flush=True)
+        running = {}
+        for key in sorted(builds, key=lambda key: min(priority(name) for name in builds[key])):
+            top, covered = key
+            target = TOPS[top]["target"]
+            label = f"{target}{' with coverage' if covered else ''}"
+            log_path = LOGS / f"build_{target}{'_cov' if covered else ''}.log"
+            print(f"building {label} for {len(builds[key])} cases", flush=True)
+            future = pool.submit(run_build, target, args.jobs, coverage_build if covered else BUILD,
+                                 coverage_env if covered else {}, log_path)
+            running[future] = ("build", key, (label, log_path))
+
+        def fill():
+            while queue and len(running) < args.jobs:
+                name = queue.pop(0)
+                kind, commands, env, _ = jobs_of[name]
+                if kind == "top":
+                    future = pool.submit(run_top_case, name, commands, env, known.get(name, {}))
+                else:
+                    future = pool.submit(run_commands, name, commands, env)
+                running[future] = ("test", name, None)
+
+        fill()
+        while running:
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, key, extra = running.pop(future)
+                if kind == "test":
+                    outcome, seconds = future.result()
+                    report(key, outcome, seconds)
+                    continue
+                label, log_path = extra
+                code, seconds = future.result()
+                if code == 0:
+                    print(f"built {label} ({seconds:.0f} s, log {shown(log_path)})", flush=True)
+                    queue.extend(builds[key])
+                    queue.sort(key=priority)
+                    continue
+                print(f"build of {label} failed ({seconds:.0f} s, log {shown(log_path)})", flush=True)
+                for name in builds[key]:
+                    reason = f"testbench build failed, see {shown(log_path)}"
+                    (LOGS / f"{name}.log").write_text(f"{reason}\n")
+                    report(name, {"state": "fail", "reason": reason}, 0)
+            fill()
 
     for name in sorted(known_failed):
         for kind, reason in known[name].items():
@@ -346,6 +494,8 @@ def main():
     if known_failed:
         print(f"{len(known_failed)} of the failures fail only listed known-issue checks and do not "
               "fail the run")
+    if coverage:
+        print(f"coverage data kept in {shown(data)}; make coverage reports it")
     print(f"{len(passed)} passed, {len(failed) + len(known_failed)} failed")
     return 1 if failed else 0
 
