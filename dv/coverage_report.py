@@ -22,6 +22,11 @@ EXCLUDED = {
                               "its own index, and the detector unit test reads it back",
 }
 
+# Levee-USBL units that Levee-TDOA does not contain, by file name
+COMPANION_PREFIXES = ("lv_usbl_", "lv_cordic")
+COMPANION_LIST = ROOT / "rtl" / "lv_usbl_top.f"
+TDOA_LIST = ROOT / "rtl" / "lv_top.f"
+TDOA_CHECKERS = ROOT / "dv" / "checkers" / "tdoa.f"
 
 COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*(cover\s+property\b.*)?$")
 MODULE = re.compile(r"^\s*module\s+(\w+)")
@@ -30,6 +35,21 @@ MODULE = re.compile(r"^\s*module\s+(\w+)")
 # Cover points that no test reaches yet, each with the reason; their counts are still printed
 COVER_EXCLUDED = {
 }
+
+
+def listed_files(path):
+    # Read the source files of a file list, options left out
+    if not path.exists():
+        return set()
+    words = path.read_text().split()
+    return {(ROOT / word).resolve() for word in words if not word.startswith(("+", "-", "//"))}
+
+
+def is_companion(path):
+    # Tell a Levee-USBL-only RTL file from one that Levee-TDOA contains
+    if path.name.startswith(COMPANION_PREFIXES):
+        return True
+    return path in listed_files(COMPANION_LIST) and path not in listed_files(TDOA_LIST)
 
 
 def declared_covers():
@@ -67,15 +87,8 @@ def read_cover_counts(files):
     return counts
 
 
-def report_covers(files, by_test=False):
-    covers = declared_covers()
-    counts = read_cover_counts(files)
-    hits = {}
-    if by_test:
-        for path in files:
-            for key, count in read_cover_counts([path]).items():
-                if count:
-                    hits.setdefault(key, []).append(path.stem)
+def report_covers(covers, counts, hits, judged):
+    # Print the count of every cover point and return those that fail
     print(f"{'checker':24s} {'cover point':32s} {'count':>10s}")
     missing = []
     hit = 0
@@ -86,17 +99,13 @@ def report_covers(files, by_test=False):
             continue
         count = counts[(file_name, label)]
         print(f"{module:24s} {label:32s} {count:10d}")
-        if by_test:
+        if hits is not None:
             print(f"    hit by {' '.join(sorted(hits.get((file_name, label), []))) or 'no test'}")
         hit += count > 0
-        if count == 0 and label not in COVER_EXCLUDED:
+        if count == 0 and not (judged and label in COVER_EXCLUDED):
             missing.append(f"{module}.{label}")
     print(f"measured {hit} of {len(covers)} cover points hit")
-    for name in missing:
-        print(f"coverage: cover point {name} never hit")
-    for label, reason in COVER_EXCLUDED.items():
-        print(f"excluded cover point {label}: {reason}")
-    return not missing and bool(covers)
+    return missing
 
 
 def read_info(path):
@@ -117,69 +126,160 @@ def read_info(path):
     return lines, branches
 
 
+def collect_data(data):
+    # Find the data of every test of make test and say what is missing or stale
+    sources = [path for folder in ("rtl", "dv/checkers") for path in (ROOT / folder).rglob("*")
+               if path.is_file()]
+    newest = max(sources, key=lambda path: path.stat().st_mtime)
+    suite = run_tests.suite_tests()
+    files, problems, empty = [], [], []
+    for name in suite:
+        folder = data / name
+        found = sorted(folder.glob("*.dat"))
+        files += found
+        verdict_path = folder / "verdict.txt"
+        verdict = verdict_path.read_text().strip() if verdict_path.exists() else None
+        if name in run_tests.PLAIN_BUILD:
+            print(f"coverage: {name} runs without coverage in make test, because "
+                  f"{run_tests.PLAIN_BUILD[name]}")
+            continue
+        if name in run_tests.NO_COVERAGE_DATA and not found:
+            print(f"coverage: {name} leaves no data, because {run_tests.NO_COVERAGE_DATA[name]}")
+            continue
+        if not found:
+            empty.append(name)
+            continue
+        if verdict is None:
+            problems.append(f"{name} has data but no verdict, so its run did not finish")
+        elif verdict != "PASS":
+            print(f"coverage: note: {name} gave {verdict} in make test, and its data is counted")
+        oldest = min(path.stat().st_mtime for path in found)
+        if oldest < newest.stat().st_mtime:
+            problems.append(f"{name} has data older than {newest.relative_to(ROOT)}")
+    if empty:
+        problems.append(f"{len(empty)} tests left no data in {data}: {' '.join(empty)}")
+    for folder in sorted(path for path in data.iterdir() if path.name not in suite):
+        print(f"coverage: {folder.name} is not a test of make test, so its data is left out")
+    return files, problems
+
+
+def percent(hit, count):
+    return 100.0 * hit / count if count else 100.0
+
+
+def report_lines(title, rows):
+    # Print the lines and branches of a group of files and return the totals
+    total = [0, 0, 0, 0]
+    print(title)
+    print(f"{'file':40s} {'lines':>14s} {'branches':>14s}")
+    for name, line_hit, line_all, branch_hit, branch_all in rows:
+        print(f"{str(name):40s} {percent(line_hit, line_all):6.1f}% {line_all:6d} "
+              f"{percent(branch_hit, branch_all):6.1f}% {branch_all:6d}")
+        for index, value in enumerate((line_hit, line_all, branch_hit, branch_all)):
+            total[index] += value
+    return total
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("build", type=pathlib.Path, help="coverage build folder")
     parser.add_argument("--by-test", action="store_true", help="name the tests that hit each cover point")
     args = parser.parse_args()
 
-    data = sorted((args.build / "data").glob("*.dat"))
-    if not data:
+    # Check that make test left complete and current data
+    data = args.build / "data"
+    if not data.is_dir():
+        print(f"coverage: no coverage data in {data}; run make test first")
+        return 1
+    if not TDOA_CHECKERS.exists():
+        print(f"coverage: {TDOA_CHECKERS.relative_to(ROOT)} is missing, so the judged cover points "
+              "are unknown")
+        return 1
+    files, problems = collect_data(data)
+    for problem in problems:
+        print(f"coverage: unusable data: {problem}")
+    if not files:
         print("coverage: no coverage files found")
         return 1
+
+    # Merge the data of both top levels and their unit tests
     info = args.build / "coverage.info"
-    print(f"coverage: merging {len(data)} files", flush=True)
-    result = subprocess.run(["verilator_coverage", "--write-info", str(info), *map(str, data)],
+    print(f"coverage: merging {len(files)} files", flush=True)
+    result = subprocess.run(["verilator_coverage", "--write-info", str(info), *map(str, files)],
                             capture_output=True, text=True)
     if result.returncode != 0 or not info.exists():
         print(result.stdout + result.stderr)
         print("coverage: merge failed")
         return 1
 
+    # Split the RTL into the judged files and the companion's own
     lines, branches = read_info(info)
     rtl = (ROOT / "rtl").resolve()
-    rows = []
-    total = [0, 0, 0, 0]
+    judged_rows, companion_rows = [], []
     for path in sorted(set(lines) | set(branches)):
         if rtl not in path.parents or "sim" in path.relative_to(rtl).parts:
             continue
         if str(path.relative_to(ROOT)) in EXCLUDED:
             continue
-        line_hit = sum(1 for hits in lines[path].values() if hits > 0)
-        line_all = len(lines[path])
-        branch_hit = sum(1 for hits in branches[path].values() if hits > 0)
-        branch_all = len(branches[path])
-        rows.append((path.relative_to(ROOT), line_hit, line_all, branch_hit, branch_all))
-        for index, value in enumerate((line_hit, line_all, branch_hit, branch_all)):
-            total[index] += value
+        row = (path.relative_to(ROOT), sum(1 for hits in lines[path].values() if hits > 0),
+               len(lines[path]), sum(1 for hits in branches[path].values() if hits > 0),
+               len(branches[path]))
+        (companion_rows if is_companion(path) else judged_rows).append(row)
 
-    def percent(hit, count):
-        return 100.0 * hit / count if count else 100.0
-
-    print(f"{'file':40s} {'lines':>14s} {'branches':>14s}")
-    for name, line_hit, line_all, branch_hit, branch_all in rows:
-        print(f"{str(name):40s} {percent(line_hit, line_all):6.1f}% {line_all:6d} "
-              f"{percent(branch_hit, branch_all):6.1f}% {branch_all:6d}")
+    total = report_lines("Levee-TDOA RTL, shared units with the data of both top levels", judged_rows)
     for name, reason in EXCLUDED.items():
         print(f"excluded {name}: {reason}")
-    for name, reason in run_tests.COVERAGE_LEFT_OUT.items():
-        print(f"test left out of the coverage run: {name}, because {reason}")
     line_percent = percent(total[0], total[1])
     branch_percent = percent(total[2], total[3])
     print(f"measured line coverage {line_percent:.1f}% of {total[1]} lines, "
           f"branch coverage {branch_percent:.1f}% of {total[3]} branches "
           f"(target {TARGET_PERCENT:.0f}%)")
-    met = line_percent >= TARGET_PERCENT and branch_percent >= TARGET_PERCENT
+    met = line_percent >= TARGET_PERCENT and branch_percent >= TARGET_PERCENT and total[1] > 0
     print("coverage: line and branch target met" if met else "coverage: line and branch target not met")
 
-    print("cover points of the checkers", flush=True)
-    covered = report_covers(data, args.by_test)
+    # Count the cover points of both groups of checkers
+    judged_files = {path.name for path in listed_files(TDOA_CHECKERS)}
+    covers = declared_covers()
+    counts = read_cover_counts(files)
+    hits = None
+    if args.by_test:
+        hits = {}
+        for path in files:
+            for key, count in read_cover_counts([path]).items():
+                if count:
+                    hits.setdefault(key, []).append(path.parent.name)
+    judged_covers = [cover for cover in covers if cover[2] in judged_files]
+    print("cover points of the Levee-TDOA checkers", flush=True)
+    missing = report_covers(judged_covers, counts, hits, True)
+    for name in missing:
+        print(f"coverage: cover point {name} never hit")
+    for label, reason in COVER_EXCLUDED.items():
+        print(f"excluded cover point {label}: {reason}")
+    covered = not missing and bool(judged_covers)
     if covered:
         excluded = f" but the {len(COVER_EXCLUDED)} excluded" if COVER_EXCLUDED else ""
         print(f"coverage: every cover point hit{excluded}")
     else:
         print("coverage: cover points missed")
-    return 0 if met and covered else 1
+
+    # Print the companion's figures without judging them
+    print("coverage: the Levee-USBL-only RTL and cover points below are printed but not yet judged")
+    companion = report_lines("Levee-USBL-only RTL", companion_rows)
+    if companion_rows:
+        print(f"measured line coverage {percent(companion[0], companion[1]):.1f}% of {companion[1]} "
+              f"lines, branch coverage {percent(companion[2], companion[3]):.1f}% of {companion[3]} "
+              "branches, not judged")
+    else:
+        print("no Levee-USBL-only RTL file in the data")
+    companion_covers = [cover for cover in covers if cover[2] not in judged_files]
+    print("cover points of the Levee-USBL-only checkers, not judged", flush=True)
+    unhit = report_covers(companion_covers, counts, hits, False)
+    if unhit:
+        print(f"coverage: {len(unhit)} Levee-USBL cover points not hit, not judged: {' '.join(unhit)}")
+
+    if problems:
+        print("coverage: failed, because the data of make test is incomplete or stale")
+    return 0 if met and covered and not problems else 1
 
 
 if __name__ == "__main__":
