@@ -108,7 +108,7 @@ TESTS = {
 # A test named top_CASE runs that top-level case alone
 TOP_TEST = {
     "build": ["make --no-print-directory tb JOBS=2"],
-    "run": ["{python} dv/run_tests.py --only {test} --jobs 1"],
+    "run": ["{python} dv/run_tests.py --only {test} --jobs 1 --no-coverage"],
     "limit": 1800,
 }
 
