@@ -103,8 +103,9 @@ FIRST = ["top_ping_511", "top_multipath_255", "top_sweep_127", "top_snr_0db", "t
 
 # Tests that run in the plain build when coverage is collected, with the reason
 PLAIN_BUILD = {
-    "top_ping_511": "its 134 million cycles take about 1,700 s in the plain build, and coverage would "
-                    "more than double that and make it the longest path of the run",
+    "top_ping_511": "its 134 million cycles take about 1,700 s in the plain build, and coverage made "
+                    "top_ping_63 2.3 times slower (312 s of CPU time against 135 s), which would take "
+                    "this case past the 3,000 s time-out of a test",
 }
 
 # Tests that run no simulation, so they leave no coverage data, with the reason
