@@ -67,9 +67,9 @@ microseconds late, because its mirror image lies in band.
 ```
 make lint            # Verilator -Wall and slang at full and proof size
 make elab            # synthesis read of the whole design: latches, loops, drivers
-make test            # unit testbenches and top-level cases against the model
+make test            # unit testbenches and top-level cases against the model, with coverage
 make formal          # SymbiYosys proofs at the proof parameters
-make coverage        # the same tests with line, branch and cover-point coverage
+make coverage        # line, branch and cover-point coverage of the last make test
 make mutants         # planted faults in every unit against their named tests
 make test-long       # top-level cases that take tens of minutes
 make solver-check    # random, moved and near-singular fields through the solver program
@@ -269,8 +269,8 @@ other check of that test still fails the run.
 - top_sweep_255, top_ping_511_18k, top_multipath_511, top_latency_real,
   top_realrate_8x511 and top_commit_1km take up to 35 minutes each and run
   only under `make test-long`, so the 255-chip sweep is not part of `make
-  test`. top_ping_511 runs in `make test` and is left
-  out of `make coverage`.
+  test`. top_ping_511 runs in `make test` in the plain build, so its
+  coverage is not counted.
 - The proofs cut parts of the datapath (the detector's CFAR decision and
   divider, the engine's outputs, the links in front of the DDC and the
   correlator), as `formal/README.rst` lists, and prove no liveness. No formal
