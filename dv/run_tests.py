@@ -448,7 +448,8 @@ def main():
             target = TOPS[top]["target"]
             label = f"{target}{' with coverage' if covered else ''}"
             log_path = LOGS / f"build_{target}{'_cov' if covered else ''}.log"
-            print(f"building {label} for {len(builds[key])} cases", flush=True)
+            count = len(builds[key])
+            print(f"building {label} for {count} case{'s' if count > 1 else ''}", flush=True)
             future = pool.submit(run_build, target, args.jobs, coverage_build if covered else BUILD,
                                  coverage_env if covered else {}, log_path)
             running[future] = ("build", key, (label, log_path))
