@@ -55,7 +55,7 @@ def is_companion(path):
 def declared_covers():
     # List every labelled cover property in the checkers, as module and label
     covers = []
-    for path in sorted((ROOT / "dv" / "checkers").glob("*.sv")):
+    for path in sorted((ROOT / "dv" / "checkers").rglob("*.sv")):
         lines = path.read_text().splitlines()
         module = None
         for number, text in enumerate(lines):
