@@ -263,3 +263,17 @@ netlist-test: $(NETLIST_GATES)
 netlist-reset: $(NETLIST_GATES)
 	@echo "netlist-reset: four-state run of the netlist from unknown state"
 	$(NETLIST_RESET_CMD)
+
+# CORDIC phase unit
+CORDIC_SOURCES := rtl/lv_pkg.sv +incdir+rtl rtl/lv_cordic.sv dv/checkers/lv_cordic_checker.sv \
+	dv/checkers/lv_cordic_bind.sv dv/unit/cordic/lv_cordic_tb.sv
+
+.PHONY: unit-cordic
+unit-cordic:
+	@mkdir -p $(BUILD)/cordic
+	@echo "cordic: writing vectors"
+	$(PYTHON) dv/unit/cordic/gen_vectors.py --out $(BUILD)/cordic
+	$(VERILATOR_BUILD) --top-module lv_cordic_tb -Mdir $(BUILD)/cordic/obj -o Vtb $(CORDIC_SOURCES) \
+		> $(BUILD)/cordic/build.log 2>&1 || (tail -30 $(BUILD)/cordic/build.log; exit 1)
+	$(BUILD)/cordic/obj/Vtb +vectors=$(BUILD)/cordic/vectors.txt +verilator+rand+reset+2 \
+		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic.dat)

@@ -14,6 +14,7 @@ rtl/lv_ddc_mixer.sv
 rtl/lv_ddc_filter.sv
 rtl/lv_ddc.sv
 rtl/lv_corr.sv
+rtl/lv_cordic.sv
 rtl/lv_detect_power.sv
 rtl/lv_detect_cross.sv
 rtl/lv_detect_divider.sv
