@@ -111,11 +111,11 @@ clean:
 # Unit testbenches
 DETECT_SOURCES := rtl/lv_pkg.sv rtl/if/lv_cfg_if.sv rtl/if/lv_stream_if.sv rtl/lv_fifo.sv \
 	rtl/ram/lv_ram_sp.sv rtl/sim/fakeram7_2048x39.sv rtl/sim/fakeram7_64x256.sv +incdir+rtl \
-	rtl/lv_detect_pkg.sv rtl/lv_detect_power.sv rtl/lv_detect_cross.sv rtl/lv_detect_divider.sv \
-	rtl/lv_detect_update.sv rtl/lv_detect.sv dv/checkers/lv_detect_checker.sv \
+	rtl/lv_detect_pkg.sv rtl/lv_cordic.sv rtl/lv_detect_power.sv rtl/lv_detect_cross.sv \
+	rtl/lv_detect_divider.sv rtl/lv_detect_update.sv rtl/lv_detect.sv dv/checkers/lv_detect_checker.sv \
 	dv/checkers/lv_prop_window.sv dv/checkers/lv_detect_bind.sv dv/checkers/lv_fifo_checker.sv \
 	dv/checkers/lv_fifo_bind.sv dv/checkers/lv_ram_checker.sv dv/checkers/lv_ram_bind.sv \
-	dv/unit/detect/lv_detect_tb.sv
+	dv/checkers/lv_cordic_checker.sv dv/checkers/lv_cordic_bind.sv dv/unit/detect/lv_detect_tb.sv
 
 .PHONY: unit-detect-full unit-detect-proof unit-fpe
 
@@ -277,3 +277,12 @@ unit-cordic:
 		> $(BUILD)/cordic/build.log 2>&1 || (tail -30 $(BUILD)/cordic/build.log; exit 1)
 	$(BUILD)/cordic/obj/Vtb +vectors=$(BUILD)/cordic/vectors.txt +verilator+rand+reset+2 \
 		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic.dat)
+	@echo "cordic: detector phase build, full size"
+	@mkdir -p $(BUILD)/cordic/detect
+	$(PYTHON) dv/unit/detect/detect_cases.py --out $(BUILD)/cordic/detect
+	$(VERILATOR_BUILD) --top-module lv_detect_tb -Mdir $(BUILD)/cordic/detect/obj -o Vtb -GPHASE=1 \
+		$(DETECT_SOURCES) > $(BUILD)/cordic/detect/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/cordic/detect/build.log; exit 1)
+	$(BUILD)/cordic/detect/obj/Vtb +stim=$(BUILD)/cordic/detect/stim.txt \
+		+expect=$(BUILD)/cordic/detect/expect.txt +verilator+rand+reset+2 \
+		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic_detect.dat)

@@ -2,7 +2,9 @@
 
 module lv_detect #(
     parameter int unsigned N_CH = 8,
-    parameter int unsigned N_CODES = 8
+    parameter int unsigned N_CODES = 8,
+    parameter bit PHASE = 1'b0,
+    parameter type msg_type = lv_pkg::det_msg_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -21,6 +23,8 @@ module lv_detect #(
   localparam int unsigned HIST_DEPTH = N_DET * CFAR_CELLS;
   localparam int unsigned HIST_ADDR_W = $clog2(HIST_DEPTH);
   localparam int unsigned STATE_W = $bits(det_state_t);
+  localparam int unsigned TURNS_W = $bits(det_turns_t);
+  localparam int unsigned WORD_W = PHASE ? STATE_W + TURNS_W : STATE_W;
   localparam int unsigned MSG_DEPTH = 8;
   localparam int unsigned MSG_LEVEL_W = $clog2(MSG_DEPTH + 1);
   localparam int unsigned MSGS_PER_UPDATE = 2;
@@ -39,6 +43,7 @@ module lv_detect #(
   localparam logic [PHASE_W-1:0] PH_MARKER = PHASE_W'(3);
   localparam logic [PHASE_W-1:0] PH_STATE_WRITE = PHASE_W'(4);
   localparam logic [PHASE_W-1:0] PH_HIST_WRITE = PHASE_W'(10);
+  localparam logic [PHASE_W-1:0] PH_CORDIC = PHASE_W'(0);
   localparam logic [PHASE_W-1:0] PH_LAST = PHASE_W'(PHASES - 1);
 
   // History cells read per update, by age
@@ -99,9 +104,15 @@ module lv_detect #(
   tag_t s1_tag;
   logic [ENERGY_W-1:0] s1_energy;
   det_state_t s1_state;
+  det_turns_t s1_turns;
   cell_t [HIST_READS-1:0] s1_hist;
   cell_t s1_cell;
   det_state_t upd_next;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the phase build keeps the phases.
+  det_turns_t upd_turns;
+  turn_t upd_arrival_turn;
+  // verilator lint_on UNUSEDSIGNAL
   det_arrival_t upd_arrival;
   logic upd_new_in_list;
   logic [CAND_POS_W-1:0] upd_new_pos;
@@ -142,6 +153,14 @@ module lv_detect #(
   tag_t held_time;
   tag_t marker_time;
 
+  // Phase pipeline, tied off without the phase build
+  // verilator lint_off UNUSEDSIGNAL
+  // The checker reads these in both builds.
+  logic cordic_valid;
+  det_turns_t s3_turns;
+  turn_t s3_arrival_turn;
+  // verilator lint_on UNUSEDSIGNAL
+
   // Detector validity
   logic [N_DET-1:0] det_valid;
   logic state_write;
@@ -151,6 +170,8 @@ module lv_detect #(
   logic state_we;
   logic [DET_W-1:0] state_addr;
   det_state_t state_rdata;
+  logic [WORD_W-1:0] word_wdata;
+  logic [WORD_W-1:0] word_rdata;
   logic hist_ce;
   logic hist_we;
   logic [HIST_ADDR_W-1:0] hist_addr;
@@ -164,7 +185,7 @@ module lv_detect #(
   // The intake credit check keeps room for every message in flight, and the checker asserts it.
   logic msg_in_ready;
   // verilator lint_on UNUSEDSIGNAL
-  det_msg_t msg_in;
+  msg_type msg_in;
   det_msg_t arrival_msg;
   det_msg_t marker_msg;
   logic msg_out_valid;
@@ -283,9 +304,12 @@ module lv_detect #(
     end
   end
 
-  lv_detect_update u_update (
+  lv_detect_update #(
+      .PHASE(PHASE)
+  ) u_update (
       .clk(clk),
       .state(s1_state),
+      .turns(s1_turns),
       .level(s1_cell),
       .prev_1(s1_hist[0]),
       .prev_2(s1_hist[1]),
@@ -302,6 +326,8 @@ module lv_detect #(
       .floor_exp(cfg.cfar_floor_exp),
       .gate_shift(cfg.gate_shift),
       .next_state(upd_next),
+      .next_turns(upd_turns),
+      .arrival_turn(upd_arrival_turn),
       .arrival(upd_arrival),
       .new_in_list(upd_new_in_list),
       .new_pos(upd_new_pos),
@@ -402,12 +428,11 @@ module lv_detect #(
   end
 
   assign push_arrival = s3_live && s3_arrival.valid && phase == PH_ARRIVAL;
-  assign push_marker = s3_valid && s3_info.last && phase == PH_MARKER;
+  assign push_marker  = s3_valid && s3_info.last && phase == PH_MARKER;
   assign msg_in_valid = push_arrival || push_marker;
-  assign msg_in = push_marker ? marker_msg : arrival_msg;
 
   lv_fifo #(
-      .payload_t(det_msg_t),
+      .payload_t(msg_type),
       .DEPTH(MSG_DEPTH)
   ) u_msg_fifo (
       .clk(clk),
@@ -421,7 +446,65 @@ module lv_detect #(
       .level(msg_level)
   );
 
-  assign msgs.valid  = rst_n && msg_out_valid;
+  assign msgs.valid = rst_n && msg_out_valid;
+
+  // Carrier phase of the phase build
+  if (PHASE) begin : g_turns
+    turn_t cordic_turn;
+    det_turns_t s0_raw_turns;
+    turn_t s1_newest;
+    turn_t s2_newest;
+    turn_t [CANDIDATES-1:0] s2_cands;
+    turn_t s2_arrival_turn;
+
+    if ($bits(msg_type) != $bits(det_phase_msg_t)) begin : g_bad_msg
+      $error("the phase build sends det_phase_msg_t");
+    end
+
+    // Measure the phase beside the power
+    lv_cordic u_cordic (
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(s0_valid && phase == PH_CORDIC),
+        .in_i(s0_beat.i),
+        .in_q(s0_beat.q),
+        .out_valid(cordic_valid),
+        .out_phase(cordic_turn)
+    );
+
+    // The phase arrives while its update is in stage 1 and is held until the next one
+    always_ff @(posedge clk) begin
+      if (phase == PH_STATE_CAPTURE) s0_raw_turns <= word_rdata[WORD_W-1:STATE_W];
+      if (cordic_valid) s1_newest <= cordic_turn;
+      if (slot_end) begin
+        s1_turns <= s0_fresh ? '0 : s0_raw_turns;
+        s2_newest <= s1_newest;
+        s2_cands <= upd_turns.cands;
+        s2_arrival_turn <= upd_arrival_turn;
+        s3_turns.newest <= s2_newest;
+        s3_turns.cands <= s2_cands;
+        s3_arrival_turn <= s2_arrival_turn;
+      end
+    end
+
+    assign word_wdata = {s3_turns, s3_next};
+    assign state_rdata = word_rdata[STATE_W-1:0];
+    assign msg_in = msg_type'(with_phase(
+        push_marker ? marker_msg : arrival_msg, push_marker ? '0 : s3_arrival_turn
+    ));
+  end else begin : g_no_turns
+    if ($bits(msg_type) != $bits(det_msg_t)) begin : g_bad_msg
+      $error("the detector without phase sends det_msg_t");
+    end
+
+    assign s1_turns = '0;
+    assign cordic_valid = 1'b0;
+    assign s3_turns = '0;
+    assign s3_arrival_turn = '0;
+    assign word_wdata = s3_next;
+    assign state_rdata = word_rdata;
+    assign msg_in = msg_type'(push_marker ? marker_msg : arrival_msg);
+  end
 
   // Mark entries written in this run and epoch
   assign state_write = s3_live && phase == PH_STATE_WRITE;
@@ -456,15 +539,15 @@ module lv_detect #(
 
   lv_ram_sp #(
       .DEPTH(N_DET),
-      .WIDTH(STATE_W)
+      .WIDTH(WORD_W)
   ) u_state_ram (
       .clk(clk),
       .rst_n(rst_n),
       .ce(state_ce),
       .we(state_we),
       .addr(state_addr),
-      .wdata(s3_next),
-      .rdata(state_rdata)
+      .wdata(word_wdata),
+      .rdata(word_rdata)
   );
 
   // History memory: four reads in stage 0, the new cell written in stage 3

@@ -51,6 +51,12 @@ package lv_detect_pkg;
     cand_t [CANDIDATES-1:0] cands;
   } det_state_t;
 
+  // Carrier phases of the phase build, the newest sample's and one per candidate
+  typedef struct packed {
+    turn_t newest;
+    turn_t [CANDIDATES-1:0] cands;
+  } det_turns_t;
+
   // Arrival decided by an update, its delta still pending when it is the new peak
   typedef struct packed {
     logic valid;
@@ -69,6 +75,23 @@ package lv_detect_pkg;
     logic [QUOTIENT_W-1:0] low_bits;
     logic negative;
   } div_operands_t;
+
+  // Add the carrier phase to a message
+  function automatic det_phase_msg_t with_phase(input det_msg_t msg, input turn_t phase);
+    det_phase_msg_t result;
+    result.kind = msg.kind;
+    result.code = msg.code;
+    result.ch = msg.ch;
+    result.time_tag = msg.time_tag;
+    result.epoch = msg.epoch;
+    result.cut = msg.cut;
+    result.overflow = msg.overflow;
+    result.disc = msg.disc;
+    result.gap_lo = msg.gap_lo;
+    result.gap_hi = msg.gap_hi;
+    result.phase = phase;
+    return result;
+  endfunction
 
   // Expand a cell to its value
   function automatic power_t cell_value(input cell_t level);

@@ -1,9 +1,15 @@
 // Detector update decision
 
-module lv_detect_update (
+module lv_detect_update #(
+    parameter bit PHASE = 1'b0
+) (
     input logic clk,
 
     input lv_detect_pkg::det_state_t state,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the phase build reads the phases.
+    input lv_detect_pkg::det_turns_t turns,
+    // verilator lint_on UNUSEDSIGNAL
     input lv_detect_pkg::cell_t level,
     input lv_detect_pkg::cell_t prev_1,
     input lv_detect_pkg::cell_t prev_2,
@@ -22,6 +28,8 @@ module lv_detect_update (
     input logic [lv_pkg::GATE_SHIFT_W-1:0] gate_shift,
 
     output lv_detect_pkg::det_state_t next_state,
+    output lv_detect_pkg::det_turns_t next_turns,
+    output lv_pkg::turn_t arrival_turn,
     output lv_detect_pkg::det_arrival_t arrival,
     output logic new_in_list,
     output logic [lv_detect_pkg::CAND_POS_W-1:0] new_pos,
@@ -400,6 +408,39 @@ module lv_detect_update (
     decided.age = (state.age < AGE_FULL) ? state.age + 1'b1 : state.age;
     decided.head = state.head + 1'b1;
     decided.ref_sum = sum_next;
+  end
+
+  // Move the candidate phases with their entries, the new peak taking the newest phase
+  if (PHASE) begin : g_turns
+    turn_t [CANDIDATES-1:0] offered_turns;
+    turn_t [CANDIDATES-1:0] kept_turns;
+    det_turns_t decided_turns;
+    turn_t decided_arrival_turn;
+
+    always_comb begin
+      offered_turns = turns.cands;
+      if (offer_taken) offered_turns[offered_pos] = turns.newest;
+      for (int k = 0; k < CANDIDATES; k++) begin
+        if (CAND_COUNT_W'(k) + CAND_COUNT_W'(dropped) < CAND_COUNT_W'(CANDIDATES)) begin
+          kept_turns[k] = offered_turns[CAND_POS_W'(k)+dropped];
+        end else begin
+          kept_turns[k] = '0;
+        end
+      end
+
+      decided_turns = turns;
+      decided_arrival_turn = '0;
+      if (clean && state.mode == MODE_WINDOW) decided_turns.cands = kept_turns;
+      if (decided_arrival.valid) decided_arrival_turn = clean ? kept_turns[0] : turns.cands[0];
+    end
+
+    always_ff @(posedge clk) begin
+      next_turns   <= decided_turns;
+      arrival_turn <= decided_arrival_turn;
+    end
+  end else begin : g_no_turns
+    assign next_turns   = '0;
+    assign arrival_turn = '0;
   end
 
   always_ff @(posedge clk) begin

@@ -2,7 +2,9 @@
 
 bind lv_detect lv_detect_checker #(
     .N_CH(N_CH),
-    .N_CODES(N_CODES)
+    .N_CODES(N_CODES),
+    .PHASE(PHASE),
+    .msg_type(msg_type)
 ) u_detect_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -20,7 +22,11 @@ bind lv_detect lv_detect_checker #(
     .state_write(state_write),
     .written_state(s3_next),
     .code_len(code_len),
-    .w_det(cfg.w_det)
+    .w_det(cfg.w_det),
+    .slot_end(slot_end),
+    .cordic_valid(cordic_valid),
+    .written_turns(s3_turns),
+    .arrival_turn(s3_arrival_turn)
 );
 
 bind lv_detect lv_prop_window #(

@@ -3,6 +3,8 @@
 module lv_detect_checker #(
     parameter int unsigned N_CH = 8,
     parameter int unsigned N_CODES = 8,
+    parameter bit PHASE = 1'b0,
+    parameter type msg_type = lv_pkg::det_msg_t,
     localparam int unsigned N_DET = N_CH * N_CODES,
     localparam int unsigned DET_W = $clog2(N_DET)
 ) (
@@ -14,7 +16,7 @@ module lv_detect_checker #(
     input lv_pkg::corr_beat_t corr_data,
     input logic msgs_valid,
     input logic msgs_ready,
-    input lv_pkg::det_msg_t msgs_data,
+    input msg_type msgs_data,
 
     input logic [3:0] stage_valid,
     input logic [3:0][DET_W-1:0] stage_det,
@@ -24,7 +26,12 @@ module lv_detect_checker #(
     input logic state_write,
     input lv_detect_pkg::det_state_t written_state,
     input logic [lv_pkg::MAX_CODES-1:0][lv_pkg::CODE_LEN_W-1:0] code_len,
-    input logic [lv_pkg::W_DET_W-1:0] w_det
+    input logic [lv_pkg::W_DET_W-1:0] w_det,
+
+    input logic slot_end,
+    input logic cordic_valid,
+    input lv_detect_pkg::det_turns_t written_turns,
+    input lv_pkg::turn_t arrival_turn
 );
 
   import lv_pkg::*;
@@ -254,5 +261,40 @@ module lv_detect_checker #(
   cover property (@(posedge clk) disable iff (!rst_n)
       take && in_window[take_det] && corr_data.run_len != '0
       && corr_data.index < INDEX_W'(corr_data.run_len));
+
+  // Phase build
+  if (PHASE) begin : g_phase
+    // The CORDIC result lands while its update is in stage 1, before the stage advances
+    a_turn_in_stage_1 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cordic_valid |-> stage_valid[1] && !slot_end)
+    else $error("carrier phase outside stage 1 of its update");
+
+    a_turns_known :
+    assert property (@(posedge clk) disable iff (!rst_n) state_write |-> !$isunknown(written_turns))
+    else $error("detector %0d writes unknown phases", stage_det[3]);
+
+    // The arrival's phase is that of the first entry it was taken from
+    a_arrival_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        push_arrival |-> arrival_turn == written_turns.cands[0])
+    else
+      $error(
+          "arrival phase %0d is not the first entry's %0d", arrival_turn, written_turns.cands[0]
+      );
+
+    a_marker_turn :
+    assert property (@(posedge clk) disable iff (!rst_n) marker_sent |-> msgs_data.phase == '0)
+    else $error("marker carries phase %0d", msgs_data.phase);
+
+    a_message_turn_known :
+    assert property (@(posedge clk) disable iff (!rst_n) msgs_valid |-> !$isunknown(
+        msgs_data.phase
+    ))
+    else $error("message phase unknown");
+
+    c_arrival_turn :
+    cover property (@(posedge clk) disable iff (!rst_n) arrival_sent && msgs_data.phase != '0);
+  end
 
 endmodule

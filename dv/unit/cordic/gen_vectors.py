@@ -15,14 +15,12 @@ import pathlib
 import random
 import sys
 
+from cordic_model import specified_phase
+
 ACC_W = 35
 FULL = (1 << (ACC_W - 1)) - 1
 MOST_NEGATIVE = -(1 << (ACC_W - 1))
 EXACT_W = 32
-TURN_W = 16
-ANGLE_W = 20
-STEPS = 16
-NORM_W = 24
 
 
 def exact_phase(i, q):
@@ -30,32 +28,6 @@ def exact_phase(i, q):
         return 0
     turns = math.atan2(q, i) / (2.0 * math.pi)
     return int(math.floor(turns * 2**EXACT_W + 0.5)) % (1 << EXACT_W)
-
-
-def atan_table():
-    return [int(math.floor(math.atan(2.0**-i) / (2.0 * math.pi) * 2**ANGLE_W + 0.5)) for i in range(STEPS)]
-
-
-ATAN = atan_table()
-
-
-def specified_phase(i, q):
-    """The phase as the specification computes it."""
-    if i == 0 and q == 0:
-        return 0
-    folded = (i if i >= 0 else -i - 1) | (q if q >= 0 else -q - 1)
-    shift = (ACC_W - 1) - folded.bit_length()
-    x = (i << shift) >> (ACC_W - NORM_W)
-    y = (q << shift) >> (ACC_W - NORM_W)
-    z = 1 << (ANGLE_W - TURN_W - 1)
-    if x < 0:
-        x, y, z = -x, -y, z + (1 << (ANGLE_W - 1))
-    for step in range(STEPS):
-        if y < 0:
-            x, y, z = x - (y >> step), y + (x >> step), z - ATAN[step]
-        else:
-            x, y, z = x + (y >> step), y - (x >> step), z + ATAN[step]
-    return (z % (1 << ANGLE_W)) >> (ANGLE_W - TURN_W)
 
 
 def directed():

@@ -2,11 +2,14 @@
 """Stimulus and expected messages for the detector testbench.
 
 The detector arithmetic follows the Detector section of the Levee-TDOA datapath
-specification. Each case writes beats, configuration changes and resets to
-stim.txt and the arrivals and markers they must produce to expect.txt.
+specification, and the phase that every arrival carries in the phase build
+follows the section Carrier phase of the Levee-USBL datapath specification.
+Each case writes beats, configuration changes and resets to stim.txt and the
+arrivals and markers they must produce to expect.txt.
 """
 
 import argparse
+import math
 import pathlib
 import random
 import re
@@ -25,6 +28,9 @@ SAMPLE_TAG = 32768
 BIAS_SHIFT = 4
 BIAS_ENTRY = re.compile(r"(\d+)'d(\d+):\s*return\s*(-?)\d+'sd(\d+);")
 ROOT = pathlib.Path(__file__).resolve().parents[3]
+
+sys.path.insert(0, str(ROOT / "dv" / "unit" / "cordic"))
+from cordic_model import specified_phase  # noqa: E402
 
 
 def read_bias(path):
@@ -64,6 +70,7 @@ class Detector:
         self.holdoff = 0
         self.cands = []
         self.overflow = False
+        self.newest_phase = 0
 
 
 class Model:
@@ -131,7 +138,7 @@ class Model:
 
         def arrival(cut):
             first = det.cands[0]
-            return ("A", code, ch, first[1], beat["epoch"], int(cut), int(det.overflow))
+            return ("A", code, ch, first[1], beat["epoch"], int(cut), int(det.overflow), first[2])
 
         if not clean:
             if det.mode == "window" and det.cands:
@@ -143,7 +150,8 @@ class Model:
                 a, b, c = history[1], history[0], value
                 if a < b >= c:
                     delta = interpolate(a, b, c, self.bias)
-                    self.offer(det, (b, (beat["tag"] - SAMPLE_TAG + 8 * delta) & TAG_MASK))
+                    self.offer(det, (b, (beat["tag"] - SAMPLE_TAG + 8 * delta) & TAG_MASK,
+                                     det.newest_phase))
                 if det.width == 4 * length + cfg["w_det"]:
                     if det.cands:
                         out.append(arrival(False))
@@ -163,6 +171,7 @@ class Model:
                 det.overflow = False
         history.insert(0, value)
         del history[CFAR_CELLS:]
+        det.newest_phase = specified_phase(beat["i"], beat["q"])
         det.updates += 1
         return out
 
@@ -285,7 +294,7 @@ class Case:
         for message in self.model.channel_sample(beats, self.held):
             if message[0] == "A":
                 self.arrivals += 1
-                self.expect.append("A {} {} {:x} {} {} {}".format(*message[1:]))
+                self.expect.append("A {} {} {:x} {} {} {} {:x}".format(*message[1:]))
             else:
                 self.expect.append("M {} {:x} {} {} {:x} {:x}".format(*message[1:]))
 
@@ -556,6 +565,63 @@ def case_disabled_neighbour(case):
     case.frames(8 * (ARM + 40))
 
 
+def rotated(amplitude, turns):
+    """A correlation sample of the given amplitude and carrier phase."""
+    angle = 2.0 * math.pi * turns
+    return (round(amplitude * math.cos(angle)), round(amplitude * math.sin(angle)))
+
+
+def case_phase_peak(case):
+    # Every sample around the peak has its own phase, so a phase taken one sample off shows
+    case.setup()
+    case.at(0, 0, ARM + 2, [rotated(300000, 0.1), rotated(850000, 0.3), rotated(1000000, 0.62),
+                            rotated(900000, 0.8), rotated(100000, 0.95)])
+    case.at(1, 0, ARM + 2, [rotated(300000, 0.5), rotated(1000000, 0.5), rotated(950000, 0.25),
+                            rotated(100000, 0.0)])
+    case.at(0, 1, ARM + 2, [(-300000, 0), (-(1 << 33), -1), (0, -(1 << 32)), (1000, 1000)])
+    case.at(1, 1, ARM + 2, [rotated(300000, 0.0), (1 << 20, 1 << 20), (-(1 << 18), 1 << 18)])
+    case.frames(8 * (ARM + 40))
+
+
+def case_phase_list(case):
+    # Rising peaks at new phases fill the list, replace its newest entry and drop faint entries
+    case.setup()
+    peaks = []
+    for k in range(6):
+        peaks += [rotated(10000, 0.0), rotated(400000 + 250000 * k, 0.13 * k + 0.05)]
+    case.at(0, 0, ARM + 2, [rotated(300000, 0.9)] + peaks + [rotated(10000, 0.0)])
+    case.at(1, 0, ARM + 2, [rotated(300000, 0.4), rotated(400000, 0.7), rotated(100000, 0.2),
+                            rotated(1300000, 0.45), rotated(200000, 0.6)])
+    case.frames(8 * (ARM + 40))
+
+
+def case_phase_cut(case):
+    case.setup()
+    case.at(0, 0, ARM + 2, [rotated(300000, 0.3), rotated(600000, 0.71), rotated(100000, 0.2)])
+    case.at(1, 0, ARM + 2, [rotated(300000, 0.6), rotated(600000, 0.07), rotated(100000, 0.9)])
+    case.frames(8 * (ARM + 8) + 3)
+    case.gap(5)
+    case.frames(8 * (ARM + 20))
+
+
+def case_phase_random(case):
+    rng = case.rng
+    case.setup(w_det=12, holdoff=8, alpha=2048 + rng.randrange(2048))
+    for _ in range(60):
+        code = rng.randrange(case.n_codes)
+        ch = rng.randrange(case.n_ch)
+        start = ARM + rng.randrange(200)
+        turns = rng.random()
+        samples = []
+        for _ in range(rng.randrange(1, 12)):
+            turns += rng.uniform(-0.1, 0.1)
+            samples.append(rotated(rng.randrange(50000, 2000000), turns))
+        case.at(code, ch, start, samples)
+    case.frames(8 * (ARM + 150))
+    case.gap(rng.randrange(1, 30))
+    case.frames(8 * 30)
+
+
 CASES = [
     ("peak_positive", case_peak_positive, 0, 100),
     ("peak_negative", case_peak_negative, 0, 100),
@@ -582,6 +648,10 @@ CASES = [
     ("random", case_random, 30, 70),
     ("first_path_edge", case_first_path_edge, 0, 100),
     ("disabled_neighbour", case_disabled_neighbour, 0, 100),
+    ("phase_peak", case_phase_peak, 0, 100),
+    ("phase_list", case_phase_list, 0, 100),
+    ("phase_cut", case_phase_cut, 0, 100),
+    ("phase_random", case_phase_random, 30, 70),
 ]
 
 

@@ -3,9 +3,11 @@
 module lv_detect_tb;
 
   import lv_pkg::*;
+  import lv_detect_pkg::with_phase;
 
   parameter int unsigned N_CH = 8;
   parameter int unsigned N_CODES = 8;
+  parameter bit PHASE = 1'b0;
 
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned STALL_LIMIT = 20000;
@@ -22,6 +24,7 @@ module lv_detect_tb;
     int unsigned disc;
     tag_t gap_lo;
     tag_t gap_hi;
+    int unsigned phase;
   } expect_t;
 
   logic clk;
@@ -42,23 +45,58 @@ module lv_detect_tb;
       .rst_n(rst_n)
   );
 
-  lv_stream_if #(
-      .payload_t(det_msg_t)
-  ) msgs (
-      .clk  (clk),
-      .rst_n(rst_n)
-  );
+  // Messages of either build, with phase 0 where the build has none
+  logic msg_valid;
+  logic msg_ready;
+  det_phase_msg_t msg_data;
 
-  lv_detect #(
-      .N_CH(N_CH),
-      .N_CODES(N_CODES)
-  ) dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .corr (corr),
-      .msgs (msgs)
-  );
+  if (PHASE) begin : g_phase
+    lv_stream_if #(
+        .payload_t(det_phase_msg_t)
+    ) msgs (
+        .clk  (clk),
+        .rst_n(rst_n)
+    );
+
+    lv_detect #(
+        .N_CH(N_CH),
+        .N_CODES(N_CODES),
+        .PHASE(1'b1),
+        .msg_type(det_phase_msg_t)
+    ) dut (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .cfg  (cfg),
+        .corr (corr),
+        .msgs (msgs)
+    );
+
+    assign msg_valid  = msgs.valid;
+    assign msg_data   = msgs.data;
+    assign msgs.ready = msg_ready;
+  end else begin : g_plain
+    lv_stream_if #(
+        .payload_t(det_msg_t)
+    ) msgs (
+        .clk  (clk),
+        .rst_n(rst_n)
+    );
+
+    lv_detect #(
+        .N_CH(N_CH),
+        .N_CODES(N_CODES)
+    ) dut (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .cfg  (cfg),
+        .corr (corr),
+        .msgs (msgs)
+    );
+
+    assign msg_valid  = msgs.valid;
+    assign msg_data   = with_phase(msgs.data, '0);
+    assign msgs.ready = msg_ready;
+  end
 
   // Test state
   corr_beat_t beats[$];
@@ -101,14 +139,14 @@ module lv_detect_tb;
   // Take messages under random backpressure and compare them in order
   always @(posedge clk) begin
     if (!rst_n) begin
-      msgs.ready <= 1'b0;
+      msg_ready <= 1'b0;
     end else begin
-      msgs.ready <= $urandom_range(99) >= backpressure;
-      if (msgs.valid && msgs.ready) check(msgs.data);
+      msg_ready <= $urandom_range(99) >= backpressure;
+      if (msg_valid && msg_ready) check(msg_data);
     end
   end
 
-  function automatic void check(input det_msg_t msg);
+  function automatic void check(input det_phase_msg_t msg);
     expect_t want;
     logic match;
     if (msg.kind == MSG_MARKER) markers_seen++;
@@ -122,30 +160,31 @@ module lv_detect_tb;
       match = msg.kind == MSG_ARRIVAL && msg.code == CODE_W'(want.code) && msg.ch == CH_W'(want.ch)
           && msg.time_tag == want.time_tag && msg.epoch == EPOCH_W'(want.epoch)
           && msg.cut == want.cut[0] && msg.overflow == want.overflow[0] && !msg.disc
-          && msg.gap_lo == '0 && msg.gap_hi == '0;
+          && msg.gap_lo == '0 && msg.gap_hi == '0 && (!PHASE || msg.phase == TURN_W'(want.phase));
     end else begin
       match = msg.kind == MSG_MARKER && msg.code == '0 && msg.ch == CH_W'(want.ch)
           && msg.time_tag == want.time_tag && msg.epoch == EPOCH_W'(want.epoch)
           && !msg.cut && !msg.overflow && msg.disc == want.disc[0]
-          && msg.gap_lo == want.gap_lo && msg.gap_hi == want.gap_hi;
+          && msg.gap_lo == want.gap_lo && msg.gap_hi == want.gap_hi && msg.phase == '0;
     end
     if (!match) begin
       report(msg, "mismatch");
       if (errors <= REPORT_LIMIT) begin
-        $display("    expected %s code %0d ch %0d time %h epoch %0d cut %0d overflow %0d disc %0d",
-                 want.kind == "A" ? "arrival" : "marker", want.code, want.ch, want.time_tag,
-                 want.epoch, want.cut, want.overflow, want.disc);
+        $display(
+            "    expected %s code %0d ch %0d time %h epoch %0d cut %0d overflow %0d disc %0d phase %h",
+            want.kind == "A" ? "arrival" : "marker", want.code, want.ch, want.time_tag, want.epoch,
+            want.cut, want.overflow, want.disc, PHASE ? want.phase : 0);
       end
     end
   endfunction
 
-  function automatic void report(input det_msg_t msg, input string what);
+  function automatic void report(input det_phase_msg_t msg, input string what);
     errors++;
     if (errors <= REPORT_LIMIT) begin
       $display(
-          "  %s at cycle %0d: got %s code %0d ch %0d time %h epoch %0d cut %0d overflow %0d disc %0d",
+          "  %s at cycle %0d: got %s code %0d ch %0d time %h epoch %0d cut %0d overflow %0d disc %0d phase %h",
           what, cycle, msg.kind == MSG_MARKER ? "marker" : "arrival", msg.code, msg.ch,
-          msg.time_tag, msg.epoch, msg.cut, msg.overflow, msg.disc);
+          msg.time_tag, msg.epoch, msg.cut, msg.overflow, msg.disc, msg.phase);
     end
   endfunction
 
@@ -223,13 +262,14 @@ module lv_detect_tb;
       if (line[0] == "A") begin
         void'($sscanf(
             line,
-            "A %d %d %h %d %d %d",
+            "A %d %d %h %d %d %d %h",
             item.code,
             item.ch,
             item.time_tag,
             item.epoch,
             item.cut,
-            item.overflow
+            item.overflow,
+            item.phase
         ));
       end else if (line[0] == "M") begin
         void'($sscanf(
@@ -274,7 +314,7 @@ module lv_detect_tb;
 
     rst_n = 1'b0;
     corr.valid = 1'b0;
-    msgs.ready = 1'b0;
+    msg_ready = 1'b0;
     cfg.run = 1'b0;
     cfg.epoch = '0;
     cfg.code_en = '0;
@@ -302,7 +342,7 @@ module lv_detect_tb;
       $display("0 passed, 1 failed");
       $fatal(1, "lv_detect_tb: no stimulus");
     end
-    $display("lv_detect_tb: N_CH %0d N_CODES %0d", N_CH, N_CODES);
+    $display("lv_detect_tb: N_CH %0d N_CODES %0d PHASE %0d", N_CH, N_CODES, PHASE);
 
     while ($fgets(
         line, stim_fd
