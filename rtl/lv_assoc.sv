@@ -2,7 +2,11 @@
 
 module lv_assoc #(
     parameter int unsigned N_CH = 8,
-    parameter int unsigned N_CODES = 8
+    parameter int unsigned N_CODES = 8,
+    parameter bit PHASE = 1'b0,
+    parameter int unsigned MIN_ARRIVALS = 5,
+    parameter type msg_type = lv_pkg::det_msg_t,
+    parameter type job_type = lv_pkg::job_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -65,7 +69,7 @@ module lv_assoc #(
   } close_req_t;
 
   // Message buffer
-  det_msg_t head;
+  msg_type head;
   logic head_valid;
   logic head_pop;
   logic buffer_ready;
@@ -75,7 +79,7 @@ module lv_assoc #(
   // verilator lint_on UNUSEDSIGNAL
 
   lv_fifo #(
-      .payload_t(det_msg_t),
+      .payload_t(msg_type),
       .DEPTH(MSG_BUFFER_DEPTH)
   ) u_msg_buffer (
       .clk(clk),
@@ -318,9 +322,34 @@ module lv_assoc #(
       b_ref_offset <= a_ref_offset;
       b_ref_ch <= a_ref_ch;
       b_guard <= GUARD_W'({a_len, 5'b0}) + GUARD_W'({a_w_det, 3'b0}) + GUARD_W'(GUARD_BASE);
-      b_window <= a_window;
-      b_extent <= a_window + LIMIT_W'({a_len, 5'b0}) + LIMIT_W'(EXTENT_BASE);
-      b_close <= a_window + LIMIT_W'({a_len, 6'b0}) + LIMIT_W'({a_w_det, 3'b0}) + LIMIT_W'(CLOSE_BASE);
+    end
+  end
+
+  // Window limits, widened in the phase build
+  // The phase build adds W/16 + 2 samples, so an element a full aperture
+  // behind the first still lands inside when the sound speed is slow.
+  if (PHASE) begin : g_limits_wide
+    localparam int unsigned SPAN_PAD = 2;
+
+    logic [LIMIT_W-1:0] a_widen;
+
+    assign a_widen = a_window >> 4;
+
+    always_ff @(posedge clk) begin
+      if (a_valid) begin
+        b_window <= a_window + a_widen + LIMIT_W'(SPAN_PAD);
+        b_extent <= a_window + a_widen + LIMIT_W'({a_len, 5'b0}) + LIMIT_W'(EXTENT_BASE + SPAN_PAD);
+        b_close <= a_window + a_widen + LIMIT_W'({a_len, 6'b0}) + LIMIT_W'({a_w_det, 3'b0})
+            + LIMIT_W'(CLOSE_BASE + SPAN_PAD);
+      end
+    end
+  end else begin : g_limits
+    always_ff @(posedge clk) begin
+      if (a_valid) begin
+        b_window <= a_window;
+        b_extent <= a_window + LIMIT_W'({a_len, 5'b0}) + LIMIT_W'(EXTENT_BASE);
+        b_close <= a_window + LIMIT_W'({a_len, 6'b0}) + LIMIT_W'({a_w_det, 3'b0}) + LIMIT_W'(CLOSE_BASE);
+      end
     end
   end
 
@@ -535,6 +564,32 @@ module lv_assoc #(
     end
   end
 
+  // Carry the arrival phase beside the tag
+  logic [N_CH-1:0][TURN_W-1:0] fire_phase;
+
+  if (PHASE) begin : g_phase
+    turn_t a_phase;
+    turn_t b_phase;
+    turn_t c_phase;
+    turn_t win_phase[N_CODES][N_CH];
+
+    always_ff @(posedge clk) begin
+      if (issue) a_phase <= head.phase;
+      if (a_valid) b_phase <= a_phase;
+      if (b_valid) c_phase <= b_phase;
+    end
+
+    always_ff @(posedge clk) begin
+      if (do_open || do_add) win_phase[c_idx][c_ch_idx] <= c_phase;
+    end
+
+    always_comb begin
+      for (int ch = 0; ch < N_CH; ch++) fire_phase[ch] = win_phase[fire_idx][ch];
+    end
+  end else begin : g_no_phase
+    assign fire_phase = '0;
+  end
+
   // Events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -553,7 +608,7 @@ module lv_assoc #(
   logic word_write;
   logic [CH_IDX_W-1:0] word_ch;
   logic [WORD_W-1:0] word_data;
-  job_t job_header;
+  job_type job_header;
 
   always_comb begin
     for (int ch = 0; ch < N_CH; ch++) fire_offset[ch] = win_offset[fire_idx][ch];
@@ -561,7 +616,10 @@ module lv_assoc #(
 
   lv_assoc_job #(
       .N_CH(N_CH),
-      .OFFSET_W(OFFSET_W)
+      .OFFSET_W(OFFSET_W),
+      .PHASE(PHASE),
+      .MIN_ARRIVALS(MIN_ARRIVALS),
+      .job_type(job_type)
   ) u_job (
       .clk(clk),
       .rst_n(rst_n),
@@ -572,6 +630,7 @@ module lv_assoc #(
       .fire_ref_ch(win_ref_ch[fire_idx]),
       .fire_offset(fire_offset),
       .fire_mask(win_mask[fire_idx]),
+      .fire_phase(fire_phase),
       .fire_gap(win_gap[fire_idx]),
       .fire_aborted(close_head.aborted),
       .fire_duplicate(win_duplicate[fire_idx]),
@@ -594,7 +653,9 @@ module lv_assoc #(
   logic job_pop;
 
   lv_assoc_queue #(
-      .N_CH(N_CH)
+      .N_CH(N_CH),
+      .PHASE(PHASE),
+      .job_type(job_type)
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),

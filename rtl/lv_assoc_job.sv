@@ -1,10 +1,13 @@
 // Association job formation
 
 module lv_assoc_job #(
-    parameter  int unsigned N_CH     = 8,
-    parameter  int unsigned OFFSET_W = 34,
-    localparam int unsigned CH_IDX_W = (N_CH > 1) ? $clog2(N_CH) : 1,
-    localparam int unsigned WORD_W   = lv_pkg::RANGE_W + lv_pkg::DT_W
+    parameter  int unsigned N_CH         = 8,
+    parameter  int unsigned OFFSET_W     = 34,
+    parameter  bit          PHASE        = 1'b0,
+    parameter  int unsigned MIN_ARRIVALS = 5,
+    parameter  type         job_type     = lv_pkg::job_t,
+    localparam int unsigned CH_IDX_W     = (N_CH > 1) ? $clog2(N_CH) : 1,
+    localparam int unsigned WORD_W       = lv_pkg::RANGE_W + lv_pkg::DT_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +19,10 @@ module lv_assoc_job #(
     input logic [lv_pkg::CH_W-1:0] fire_ref_ch,
     input logic [N_CH-1:0][OFFSET_W-1:0] fire_offset,
     input logic [N_CH-1:0] fire_mask,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the phase build reads the phases.
+    input logic [N_CH-1:0][lv_pkg::TURN_W-1:0] fire_phase,
+    // verilator lint_on UNUSEDSIGNAL
     input logic fire_gap,
     input logic fire_aborted,
     input logic fire_duplicate,
@@ -27,13 +34,12 @@ module lv_assoc_job #(
     output logic [CH_IDX_W-1:0] word_ch,
     output logic [WORD_W-1:0] word_data,
     output logic push,
-    output lv_pkg::job_t header
+    output job_type header
 );
 
   import lv_pkg::*;
 
   localparam int unsigned COUNT_W = 4;
-  localparam int unsigned FEW_LIMIT = 5;
 
   // Reference tag, added in three parts
   localparam int unsigned TAG_PART_W = 20;
@@ -337,7 +343,10 @@ module lv_assoc_job #(
   logic m5_last;
   logic [CH_IDX_W-1:0] m5_ch;
   logic [DT_W-1:0] m5_dt;
+  // verilator lint_off UNUSEDSIGNAL
+  // The phase build leaves the range unused.
   logic [RANGE_W-1:0] m5_range;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -378,9 +387,38 @@ module lv_assoc_job #(
   end
 
   // Write one word per channel to the queue
+  // The phase build puts the phase where the range difference would go and
+  // leaves the range unused, so the multiplier drops out in synthesis.
   assign word_write = m5_valid;
   assign word_ch = m5_ch;
-  assign word_data = {m5_range, m5_dt};
+
+  if (PHASE) begin : g_phase
+    localparam int unsigned PAD_W = RANGE_W - TURN_W;
+
+    turn_t s_phase[N_CH];
+    turn_t phase_pipe[7];
+
+    always_ff @(posedge clk) begin
+      if (fire) begin
+        for (int ch = 0; ch < N_CH; ch++) s_phase[ch] <= fire_phase[ch];
+      end
+    end
+
+    // Follow the issued channel down to the queue write
+    always_ff @(posedge clk) begin
+      if (issue_active) phase_pipe[0] <= s_mask[issue_ch] ? s_phase[issue_ch] : '0;
+      if (p_valid) phase_pipe[1] <= phase_pipe[0];
+      if (m0_valid) phase_pipe[2] <= phase_pipe[1];
+      if (m1_valid) phase_pipe[3] <= phase_pipe[2];
+      if (m2_valid) phase_pipe[4] <= phase_pipe[3];
+      if (m3_valid) phase_pipe[5] <= phase_pipe[4];
+      if (m4_valid) phase_pipe[6] <= phase_pipe[5];
+    end
+
+    assign word_data = {{PAD_W{1'b0}}, phase_pipe[6], m5_dt};
+  end else begin : g_range
+    assign word_data = {m5_range, m5_dt};
+  end
 
   // Copy the header
   logic [CODE_W-1:0] j_code;
@@ -402,7 +440,7 @@ module lv_assoc_job #(
       j_flags.gap <= s_gap;
       j_flags.aborted <= s_aborted;
       j_flags.duplicate <= s_duplicate;
-      j_flags.few <= s_count < COUNT_W'(FEW_LIMIT);
+      j_flags.few <= s_count < COUNT_W'(MIN_ARRIVALS);
       j_flags.overflow <= s_overflow;
     end
   end

@@ -2,6 +2,8 @@
 
 module lv_assoc_queue #(
     parameter  int unsigned N_CH     = 8,
+    parameter  bit          PHASE    = 1'b0,
+    parameter  type         job_type = lv_pkg::job_t,
     localparam int unsigned CH_IDX_W = (N_CH > 1) ? $clog2(N_CH) : 1,
     localparam int unsigned LEVEL_W  = $clog2(lv_pkg::JOB_DEPTH + 1),
     localparam int unsigned WORD_W   = lv_pkg::RANGE_W + lv_pkg::DT_W
@@ -15,7 +17,7 @@ module lv_assoc_queue #(
     input logic push,
     // verilator lint_off UNUSEDSIGNAL
     // The per-channel fields arrive through the word port.
-    input lv_pkg::job_t header,
+    input job_type header,
     // verilator lint_on UNUSEDSIGNAL
 
     output logic [LEVEL_W-1:0] level,
@@ -79,7 +81,10 @@ module lv_assoc_queue #(
   // Per-channel words in the register file, one slot of N_CH words per job
   logic read_enable;
   logic [ADDR_W-1:0] read_addr;
+  // verilator lint_off UNUSEDSIGNAL
+  // The phase build leaves the top of each word unused.
   logic [WORD_W-1:0] read_data;
+  // verilator lint_on UNUSEDSIGNAL
 
   lv_ram_1r1w #(
       .DEPTH(WORDS),
@@ -102,7 +107,7 @@ module lv_assoc_queue #(
   logic [1:0] return_valid;
   logic [1:0] return_last;
   logic [CH_IDX_W-1:0] return_ch[2];
-  job_t out_job;
+  job_type out_job;
 
   assign load_last   = load_ch == CH_IDX_W'(N_CH - 1);
   assign read_enable = loading;
@@ -143,20 +148,39 @@ module lv_assoc_queue #(
   end
 
   // Fill the output job, channels past N_CH stay zero
-  always_ff @(posedge clk) begin
-    if (loading && load_ch == '0) begin
-      out_job <= '0;
-      out_job.code <= headers[read_slot].code;
-      out_job.bank <= headers[read_slot].bank;
-      out_job.t_ref <= headers[read_slot].t_ref;
-      out_job.ref_ch <= headers[read_slot].ref_ch;
-      out_job.mask <= headers[read_slot].mask;
-      out_job.count <= headers[read_slot].count;
-      out_job.flags <= headers[read_slot].flags;
-      out_job.close_cycle <= headers[read_slot].close_cycle;
-    end else if (return_valid[1]) begin
-      out_job.range_diff[return_ch[1]] <= read_data[WORD_W-1:DT_W];
-      out_job.dt[return_ch[1]] <= read_data[DT_W-1:0];
+  if (PHASE) begin : g_phase
+    always_ff @(posedge clk) begin
+      if (loading && load_ch == '0) begin
+        out_job <= '0;
+        out_job.code <= headers[read_slot].code;
+        out_job.bank <= headers[read_slot].bank;
+        out_job.t_ref <= headers[read_slot].t_ref;
+        out_job.ref_ch <= headers[read_slot].ref_ch;
+        out_job.mask <= headers[read_slot].mask;
+        out_job.count <= headers[read_slot].count;
+        out_job.flags <= headers[read_slot].flags;
+        out_job.close_cycle <= headers[read_slot].close_cycle;
+      end else if (return_valid[1]) begin
+        out_job.phase[return_ch[1]] <= read_data[DT_W+:TURN_W];
+        out_job.dt[return_ch[1]] <= read_data[DT_W-1:0];
+      end
+    end
+  end else begin : g_range
+    always_ff @(posedge clk) begin
+      if (loading && load_ch == '0) begin
+        out_job <= '0;
+        out_job.code <= headers[read_slot].code;
+        out_job.bank <= headers[read_slot].bank;
+        out_job.t_ref <= headers[read_slot].t_ref;
+        out_job.ref_ch <= headers[read_slot].ref_ch;
+        out_job.mask <= headers[read_slot].mask;
+        out_job.count <= headers[read_slot].count;
+        out_job.flags <= headers[read_slot].flags;
+        out_job.close_cycle <= headers[read_slot].close_cycle;
+      end else if (return_valid[1]) begin
+        out_job.range_diff[return_ch[1]] <= read_data[WORD_W-1:DT_W];
+        out_job.dt[return_ch[1]] <= read_data[DT_W-1:0];
+      end
     end
   end
 
