@@ -263,3 +263,19 @@ netlist-test: $(NETLIST_GATES)
 netlist-reset: $(NETLIST_GATES)
 	@echo "netlist-reset: four-state run of the netlist from unknown state"
 	$(NETLIST_RESET_CMD)
+
+# Unwrap unit, full and proof size, against the unwrap model
+.PHONY: unit-unwrap unit-unwrap-full unit-unwrap-proof
+unit-unwrap: unit-unwrap-full unit-unwrap-proof
+
+unit-unwrap-full unit-unwrap-proof: unit-unwrap-%:
+	@mkdir -p $(BUILD)/unwrap/$*
+	$(PYTHON) dv/unit/unwrap/unwrap_cases.py --out $(BUILD)/unwrap/$* \
+		--channels $(if $(filter proof,$*),2,8)
+	$(VERILATOR_BUILD) --top-module lv_usbl_unwrap_tb -Mdir $(BUILD)/unwrap/$*/obj -o Vtb \
+		$(if $(filter proof,$*),-GN_CH=2,-GN_CH=8) \
+		-f dv/unit/unwrap/lv_usbl_unwrap_tb.f > $(BUILD)/unwrap/$*/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/unwrap/$*/build.log; exit 1)
+	$(BUILD)/unwrap/$*/obj/Vtb +stim=$(BUILD)/unwrap/$*/stim.txt +expect=$(BUILD)/unwrap/$*/expect.txt \
+		+verilator+rand+reset+2 \
+		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/unwrap$(if $(filter proof,$*),_proof).dat)

@@ -115,9 +115,9 @@ e is exactly -1/2 when p_i - c_i is an odd multiple of half a cycle, so F_i
 is then c_i - 1/2. c and F wrap when they reach 2,048 cycles, far outside any
 array of the stated aperture.
 
-MARGIN is set when ``abs(e_i) > lim * 16`` for some element that takes part,
-with the strict comparison. The reference element has ``e = 0`` and never
-sets it. A limit of 0x8000 or more never sets MARGIN.
+MARGIN is set when ``abs(e_i) > lim * 16``, with the strict comparison, for
+some element that takes part and is not the reference. A limit of 0x8000 or
+more never sets MARGIN.
 
 Code, bank, t_ref, ref_ch, the flags and the close cycle pass through
 unchanged.
@@ -144,8 +144,10 @@ The unwrap handles one element per cycle. It spends N_CH + 1 cycles on a job
 (the reference first, then every element) and can take a new job every
 N_CH + 2 cycles. Association hands over at most one job per N_CH + 4 cycles,
 the time its queue needs to read a job's words, so the unwrap never holds it
-back. The unwrap holds up to three jobs: one being read in and two results,
-so output backpressure stalls it only after two finished jobs wait.
+back. A job taken by an empty unwrap is offered on its output N_CH + 11
+cycles after the take (19 cycles at full size). The unwrap holds up to three
+jobs, one being read in and two results, so output backpressure stalls its
+input only after two finished jobs wait.
 
 Direction solve
 ---------------
