@@ -111,10 +111,11 @@ class Op:
 
 
 class Block:
-    def __init__(self, name):
+    def __init__(self, name, const_index=None):
         self.name = name
         self.ops = []
         self.length = 0
+        self.const_index = CONST_INDEX if const_index is None else const_index
 
     def stagger(self, spans, depth):
         # Start a row only when the row depth places earlier has issued its last op
@@ -156,7 +157,10 @@ class Block:
 
     def const(self, cname, name=None, pin=None):
         return self._emit("main", "LDX", {}, name or cname.lower(), pin=pin,
-                          ext=("CONST", CONST_INDEX[cname]))
+                          ext=("CONST", self.const_index[cname]))
+
+    def ldx(self, kind, index=0, name=None):
+        return self._emit("main", "LDX", {}, name or kind.lower(), ext=(kind, index))
 
     def cmp(self, kind, a, b=None, pin=None, sticky_on=None, name=None):
         srcs = {"a": a}
@@ -321,26 +325,23 @@ def build_program():
 
     # LDL^T elimination
     tau = b0.const(TAU_NAME, name="tau")
-    u = dict(a)
-    inv_piv = []
-    mult = {}
-    for k in range(4):
-        pivot = u[k, k]
-        if k == 3:
-            # Floor a vanishing fourth pivot, so that theta stays finite on the
-            # line that the range start follows
-            fourth = pivot
-            thr = b0.mul(a[k, k], tau, name="piv_thr")
-            square = b0.cmp("LE", pivot, thr, name="square")
-            square = b0.sel(square, b0.unary("NEG", one), one, name="square_sign")
-            least = b0.fma(a[k, k], consts["EPS"], tiny, name="pivot_least")
-            vanishing = b0.cmp("LE", pivot, least, name="pivot_vanishing")
-            pivot = b0.sel(vanishing, least, pivot, name="pivot_floor")
-        inv_piv.append(b0.div(one, pivot, name="inv_piv"))
-        for i in range(k + 1, 4):
-            mult[i, k] = b0.mul(u[k, i], inv_piv[k], name="l")
-            for j in range(i, 4):
-                u[i, j] = b0.fma(mult[i, k], u[k, j], u[i, j], neg_a=True, name="u")
+    fourth_pivot = {}
+
+    def floor_fourth(k, pivot):
+        if k < 3:
+            return pivot
+        # Floor a vanishing fourth pivot, so that theta stays finite on the
+        # line that the range start follows
+        fourth_pivot["raw"] = pivot
+        thr = b0.mul(a[k, k], tau, name="piv_thr")
+        square = b0.cmp("LE", pivot, thr, name="square")
+        fourth_pivot["square"] = b0.sel(square, b0.unary("NEG", one), one, name="square_sign")
+        least = b0.fma(a[k, k], consts["EPS"], tiny, name="pivot_least")
+        vanishing = b0.cmp("LE", pivot, least, name="pivot_vanishing")
+        return b0.sel(vanishing, least, pivot, name="pivot_floor")
+
+    mult, u, inv_piv = ldl_factor(b0, a, 4, one, floor_fourth)
+    fourth, square = fourth_pivot["raw"], fourth_pivot["square"]
     theta = ldl_solve(b0, b, mult, u, inv_piv)
 
     # One refinement step from a grid point, with an exactly formed residual
@@ -523,6 +524,14 @@ TAU_NAME = "THETA_MIN"
 
 def flat_geometry(blk, a, flat, zero):
     # Leading minors of N - FLAT trace(N) I, each compared with zero
+    diag, minor01, scaled_det, trace = flat_minors(blk, a, flat)
+    singular = blk.cmp("LE", diag[0], zero, pin=PRED_SINGULAR, name="singular")
+    singular = blk.cmp("LE", minor01, zero, sticky_on=singular, name="singular")
+    return blk.cmp("LE", scaled_det, zero, sticky_on=singular, name="singular"), trace
+
+
+def flat_minors(blk, a, flat):
+    # First entry, leading 2x2 minor and first entry times det of N - FLAT trace(N) I
     trace = blk.add(blk.add(a[0, 0], a[1, 1]), a[2, 2], name="trace")
     shift = blk.mul(trace, flat, name="flat_shift")
     diag = [blk.sub(a[k, k], shift, name="shifted") for k in range(3)]
@@ -531,9 +540,7 @@ def flat_geometry(blk, a, flat, zero):
     cross = blk.fma(diag[0], a[1, 2], blk.mul(a[0, 1], a[0, 2]), neg_c=True, name="minor_cross")
     # det(N') times its first diagonal entry, by the Sylvester identity
     scaled_det = blk.fma(minor01, minor02, blk.mul(cross, cross), neg_c=True, name="scaled_det")
-    singular = blk.cmp("LE", diag[0], zero, pin=PRED_SINGULAR, name="singular")
-    singular = blk.cmp("LE", minor01, zero, sticky_on=singular, name="singular")
-    return blk.cmp("LE", scaled_det, zero, sticky_on=singular, name="singular"), trace
+    return diag, minor01, scaled_det, trace
 
 
 def range_start(blk, rows, theta, delta, mult, pivot, a33, trace, consts, zero, inv_m,
@@ -623,6 +630,21 @@ def range_start(blk, rows, theta, delta, mult, pivot, a33, trace, consts, zero, 
     floor = blk.mul(scale, blk.const("ULP"), name="ambiguity_floor")
     excess = blk.sub(level, floor, name="ambiguity_excess")
     return {"use": use, "p": p, "excess": excess}
+
+
+def ldl_factor(blk, a, n, one, pivot_hook=None):
+    # Factor without pivoting, one reciprocal per pivot
+    u = dict(a)
+    inv_piv = []
+    mult = {}
+    for k in range(n):
+        pivot = u[k, k] if pivot_hook is None else pivot_hook(k, u[k, k])
+        inv_piv.append(blk.div(one, pivot, name="inv_piv"))
+        for i in range(k + 1, n):
+            mult[i, k] = blk.mul(u[k, i], inv_piv[k], name="l")
+            for j in range(i, n):
+                u[i, j] = blk.fma(mult[i, k], u[k, j], u[i, j], neg_a=True, name="u")
+    return mult, u, inv_piv
 
 
 def ldl_solve(blk, rhs, mult, u, inv_piv, n=4):
@@ -855,7 +877,7 @@ def linear_scan(blk, values, pool, what):
 
 
 # Flattening, microwords and the operation list
-def encode_main(o):
+def encode_main(o, ext_scale=None):
     f = {"op": MAIN_OPS[o.op], "neg_a": int(o.fields.get("neg_a", False)),
          "neg_c": int(o.fields.get("neg_c", False)), "dst": 0, "src_a": 0, "src_b": 0,
          "src_c": 0, "cmp": 0, "sticky": 0, "pred": 0, "scale": 0,
@@ -873,7 +895,8 @@ def encode_main(o):
             f[name] = o.srcs[key].reg
     if "ext" in o.fields:
         f["ext_kind"], f["ext_index"] = o.fields["ext"]
-        f["scale"] = EXT_SCALE[f["ext_kind"]] if o.op == "CVT" else 0
+        scales = EXT_SCALE if ext_scale is None else ext_scale
+        f["scale"] = scales[f["ext_kind"]] if o.op == "CVT" else 0
     return f
 
 
@@ -887,6 +910,72 @@ def block_cycles(blk):
     for o in blk.ops:
         cycles[o.issue][0 if o.unit == "main" else 1] = o
     return cycles
+
+
+def microwords(blocks, loop=None, ext_kinds=None, ext_scale=None):
+    # One word per busy cycle, idle cycles folded into nop_run
+    kinds = EXT_KINDS if ext_kinds is None else ext_kinds
+    words = []
+    longs = []
+    loop_first = loop_last = None
+    for b in blocks:
+        if b is loop:
+            loop_first = len(words)
+        cycles = block_cycles(b)
+        t = 0
+        while t < len(cycles):
+            main, long_ = cycles[t]
+            w = {name: 0 for name, _ in WORD_FIELDS}
+            if main is not None:
+                f = encode_main(main, ext_scale)
+                for name in ("op", "neg_a", "neg_c", "dst", "src_a", "src_b", "src_c"):
+                    w[name] = f[name]
+                if main.op in ("CVT", "LDX"):
+                    w["src_a"] = kinds.index(f["ext_kind"])
+                    w["src_b"] = f["ext_index"]
+                if main.op in ("CMP", "SEL"):
+                    w["src_c"] = (f["cmp"] << 4) | (f["sticky"] << 3) | f["pred"]
+            if long_ is not None:
+                longs.append(encode_long(long_))
+                w["long_index"] = len(longs)
+            t += 1
+            while t < len(cycles) and cycles[t] == [None, None] and w["nop_run"] < NOP_RUN_MAX:
+                w["nop_run"] += 1
+                t += 1
+            words.append(w)
+        if b is loop:
+            loop_last = len(words) - 1
+    if len(longs) >= 1 << LONG_INDEX_W:
+        raise SystemExit("lv_asm: too many long operations for the long table")
+    return words, longs, loop_first, loop_last
+
+
+def operation_list(timeline, ext_scale=None):
+    # Every issued cycle over the whole run, as the model steps it
+    ops = []
+    for b, base in timeline:
+        for t, (main, long_) in enumerate(block_cycles(b)):
+            if main is None and long_ is None:
+                continue
+            entry = {"cycle": base + t}
+            if main is not None:
+                f = encode_main(main, ext_scale)
+                ext = None
+                if main.op in ("CVT", "LDX"):
+                    ext = {"kind": f.pop("ext_kind"), "index": f.pop("ext_index")}
+                else:
+                    f.pop("ext_kind")
+                    f.pop("ext_index")
+                f.update(op=main.op, cmp=main.fields.get("cmp", "LT"), ext=ext,
+                         value=main.dst.name)
+                entry["main"] = f
+            if long_ is not None:
+                f = encode_long(long_)
+                f["op"] = long_.op
+                f["value"] = long_.dst.name
+                entry["long"] = f
+            ops.append(entry)
+    return ops
 
 
 def assemble():
@@ -904,64 +993,8 @@ def assemble():
     timeline.append((b2, b0.length + TAYLOR_LOOPS * b1.length))
     program_cycles = b0.length + TAYLOR_LOOPS * b1.length + b2.length
 
-    # Microwords: one per busy cycle, idle cycles folded into nop_run
-    words = []
-    longs = []
-    loop_first = loop_last = None
-    for b in blocks:
-        if b is b1:
-            loop_first = len(words)
-        cycles = block_cycles(b)
-        t = 0
-        while t < len(cycles):
-            main, long_ = cycles[t]
-            w = {name: 0 for name, _ in WORD_FIELDS}
-            if main is not None:
-                f = encode_main(main)
-                for name in ("op", "neg_a", "neg_c", "dst", "src_a", "src_b", "src_c"):
-                    w[name] = f[name]
-                if main.op in ("CVT", "LDX"):
-                    w["src_a"] = EXT_KINDS.index(f["ext_kind"])
-                    w["src_b"] = f["ext_index"]
-                if main.op in ("CMP", "SEL"):
-                    w["src_c"] = (f["cmp"] << 4) | (f["sticky"] << 3) | f["pred"]
-            if long_ is not None:
-                longs.append(encode_long(long_))
-                w["long_index"] = len(longs)
-            t += 1
-            while t < len(cycles) and cycles[t] == [None, None] and w["nop_run"] < NOP_RUN_MAX:
-                w["nop_run"] += 1
-                t += 1
-            words.append(w)
-        if b is b1:
-            loop_last = len(words) - 1
-    if len(longs) >= 1 << LONG_INDEX_W:
-        raise SystemExit("lv_asm: too many long operations for the long table")
-
-    # Operation list over the whole run
-    ops = []
-    for b, base in timeline:
-        for t, (main, long_) in enumerate(block_cycles(b)):
-            if main is None and long_ is None:
-                continue
-            entry = {"cycle": base + t}
-            if main is not None:
-                f = encode_main(main)
-                ext = None
-                if main.op in ("CVT", "LDX"):
-                    ext = {"kind": f.pop("ext_kind"), "index": f.pop("ext_index")}
-                else:
-                    f.pop("ext_kind")
-                    f.pop("ext_index")
-                f.update(op=main.op, cmp=main.fields.get("cmp", "LT"), ext=ext,
-                         value=main.dst.name)
-                entry["main"] = f
-            if long_ is not None:
-                f = encode_long(long_)
-                f["op"] = long_.op
-                f["value"] = long_.dst.name
-                entry["long"] = f
-            ops.append(entry)
+    words, longs, loop_first, loop_last = microwords(blocks, loop=b1)
+    ops = operation_list(timeline)
     return {
         "blocks": blocks, "words": words, "longs": longs, "ops": ops, "loop_first": loop_first,
         "loop_last": loop_last, "program_cycles": program_cycles, "pin_out": pin_out,
@@ -1014,27 +1047,36 @@ def pack(fields, values):
 
 
 def write_rom(asm, path):
-    words = asm["words"]
-    longs = asm["longs"]
-    addr_w = max(1, (len(words) - 1).bit_length())
-    lines = ["// Solver microcode ROM, generated by scripts/lv_asm.py, do not edit", ""]
-    params = [("ROM_WORDS", len(words)), ("ROM_ADDR_W", addr_w), ("ROM_WORD_W", WORD_W),
-              ("LONG_W", LONG_W), ("NOP_RUN_W", NOP_RUN_W), ("LONG_WORDS", len(longs) + 1),
-              ("LONG_INDEX_W", LONG_INDEX_W), ("PROGRAM_CYCLES", asm["program_cycles"]),
-              ("T_SOLVE", t_solve(asm)), ("T_ABORT", T_ABORT),
-              ("LOOP_FIRST", asm["loop_first"]), ("LOOP_LAST", asm["loop_last"]),
-              ("LOOP_COUNT", TAYLOR_LOOPS), ("PRED_SINGULAR", PRED_SINGULAR),
-              ("PRED_NEG_RADICAND", PRED_NEG_RADICAND), ("PRED_DIVERGED", PRED_DIVERGED),
-              ("PRED_NONFINITE", PRED_NONFINITE), ("PRED_AMBIGUOUS", PRED_AMBIGUOUS),
-              ("CONSTS_N", len(CONSTS))]
+    params = [("ROM_WORDS", len(asm["words"])), ("ROM_ADDR_W", rom_addr_width(asm["words"])),
+              ("ROM_WORD_W", WORD_W), ("LONG_W", LONG_W), ("NOP_RUN_W", NOP_RUN_W),
+              ("LONG_WORDS", len(asm["longs"]) + 1), ("LONG_INDEX_W", LONG_INDEX_W),
+              ("PROGRAM_CYCLES", asm["program_cycles"]), ("T_SOLVE", t_solve(asm)),
+              ("T_ABORT", T_ABORT), ("LOOP_FIRST", asm["loop_first"]),
+              ("LOOP_LAST", asm["loop_last"]), ("LOOP_COUNT", TAYLOR_LOOPS),
+              ("PRED_SINGULAR", PRED_SINGULAR), ("PRED_NEG_RADICAND", PRED_NEG_RADICAND),
+              ("PRED_DIVERGED", PRED_DIVERGED), ("PRED_NONFINITE", PRED_NONFINITE),
+              ("PRED_AMBIGUOUS", PRED_AMBIGUOUS), ("CONSTS_N", len(CONSTS))]
+    results = [(key.upper(), asm["pin_out"][key]) for key in ("x", "y", "z", "range")]
+    title = "// Solver microcode ROM, generated by scripts/lv_asm.py, do not edit"
+    with open(path, "w") as fh:
+        fh.write(rom_text(title, params, results, CONSTS, asm["words"], asm["longs"]))
+
+
+def rom_addr_width(words):
+    return max(1, (len(words) - 1).bit_length())
+
+
+def rom_text(title, params, results, consts, words, longs):
+    # Parameters, result registers, constants and the two ROM functions
+    addr_w = rom_addr_width(words)
+    lines = [title, ""]
     for name, value in params:
         lines.append(f"localparam int unsigned {name} = {value};")
-    for key in ("x", "y", "z", "range"):
-        lines.append(f"localparam logic [FPE_ADDR_W-1:0] RESULT_{key.upper()} = "
-                     f"{ADDR_W}'d{asm['pin_out'][key]};")
+    for name, reg in results:
+        lines.append(f"localparam logic [FPE_ADDR_W-1:0] RESULT_{name} = {ADDR_W}'d{reg};")
     lines.append("")
     lines.append("localparam logic [CONSTS_N-1:0][31:0] CONSTS = {")
-    lines.append(",\n".join(f"  32'h{f32_bits(v):08x}" for _, v in reversed(CONSTS)))
+    lines.append(",\n".join(f"  32'h{f32_bits(v):08x}" for _, v in reversed(consts)))
     lines.append("};")
     lines.append("")
     lines.append("function automatic logic [ROM_WORD_W-1:0] rom_word("
@@ -1057,8 +1099,7 @@ def write_rom(asm, path):
     lines.append("    default: long_word = '0;")
     lines.append("  endcase")
     lines.append("endfunction")
-    with open(path, "w") as fh:
-        fh.write("\n".join(lines) + "\n")
+    return "\n".join(lines) + "\n"
 
 
 # Bit-exact model of the FPE steps, for the self-check
