@@ -162,7 +162,7 @@ unit-solver-program:
 
 # Solver against the model, engine write by engine write
 SOLVE_SOURCES := rtl/lv_pkg.sv rtl/if/lv_geom_if.sv rtl/if/lv_stream_if.sv rtl/if/lv_fpe_if.sv \
-	+incdir+rtl $(addprefix rtl/,$(shell cat rtl/lv_fpe.f)) rtl/lv_solve.sv \
+	+incdir+rtl $(addprefix rtl/,$(shell cat rtl/lv_fpe.f)) rtl/lv_fpe_seq.sv rtl/lv_solve.sv \
 	dv/checkers/lv_fpe_checker.sv dv/checkers/lv_solve_checker.sv dv/checkers/lv_prop_latency.sv \
 	dv/checkers/lv_fpe_bind.sv dv/checkers/lv_solve_bind.sv dv/unit/solve/lv_solve_tb.sv
 

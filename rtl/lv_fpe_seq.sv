@@ -1,0 +1,326 @@
+// Engine microcode sequencer
+
+module lv_fpe_seq #(
+    parameter int unsigned N_CH = 8,
+    parameter int unsigned ROM_ADDR_W = 1,
+    parameter int unsigned ROM_WORD_W = 44,
+    parameter int unsigned NOP_RUN_W = 4,
+    parameter int unsigned LONG_INDEX_W = 6,
+    parameter int unsigned PROGRAM_CYCLES = 1,
+    parameter int unsigned T_RUN = 16,
+    parameter int unsigned T_ABORT = 16,
+    parameter int unsigned LOOP_FIRST = 0,
+    parameter int unsigned LOOP_LAST = 0,
+    parameter int unsigned LOOP_COUNT = 1,
+    parameter int unsigned EXT_KIND_W = 4,
+    parameter int unsigned EXT_INDEX_W = 3,
+    parameter int unsigned RESULTS = 4,
+    parameter logic [RESULTS-1:0][lv_pkg::FPE_ADDR_W-1:0] RESULT_REGS = '0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Jobs
+    input  logic                         job_valid,
+    input  logic                         job_aborted,
+    output logic                         job_ready,
+    output logic                         job_accept,
+    output logic                         busy,
+    output logic                         solving,
+    output logic [$clog2(T_RUN + 1)-1:0] step,
+
+    // Slots of the job in progress
+    input logic [  lv_pkg::CH_W-1:0] ref_ch,
+    input logic [lv_pkg::MAX_CH-1:0] mask,
+
+    // Microcode
+    output logic              [  ROM_ADDR_W-1:0] rom_addr,
+    input  logic              [  ROM_WORD_W-1:0] rom_data,
+    output logic              [LONG_INDEX_W-1:0] long_index,
+    input  lv_pkg::fpe_long_t                    long_data,
+
+    // Ext source, registered by the owner on ext_issue
+    output logic                    ext_issue,
+    output logic [  EXT_KIND_W-1:0] ext_kind,
+    output logic [ EXT_INDEX_W-1:0] ext_index,
+    output logic [lv_pkg::CH_W-1:0] slot_ch,
+    output logic                    slot_present,
+    input  logic [             5:0] ext_scale,
+    input  logic [            31:0] ext_value,
+
+    lv_fpe_if.solver fpe,
+
+    // Results and the record handshake
+    output logic [RESULTS-1:0][31:0] results,
+    output logic [lv_pkg::FPE_PREDS-1:0] preds,
+    output logic build,
+    output logic offer,
+    input logic take,
+    output logic late
+);
+
+  import lv_pkg::*;
+
+  // Sequencer timing
+  localparam int unsigned ISSUE_OFFSET = 3;
+  localparam int unsigned READ_STEP = ISSUE_OFFSET + PROGRAM_CYCLES;
+  localparam int unsigned BUILD_STEP = READ_STEP + RESULTS + 1;
+  localparam int unsigned STEP_W = $clog2(T_RUN + 1);
+  localparam int unsigned PROGRAM_W = $clog2(PROGRAM_CYCLES + 1);
+  localparam int unsigned LOOP_W = LOOP_COUNT > 1 ? $clog2(LOOP_COUNT) : 1;
+  localparam int unsigned SLOT_W = 3;
+
+  // Microword. CVT and LDX carry the ext source in src_a and src_b, CMP and SEL
+  // carry {cmp, sticky, pred} in src_c.
+  typedef struct packed {
+    logic [NOP_RUN_W-1:0]    nop_run;
+    logic [LONG_INDEX_W-1:0] long_index;
+    fpe_op_e                 op;
+    logic                    neg_a;
+    logic                    neg_c;
+    logic [FPE_ADDR_W-1:0]   dst;
+    logic [FPE_ADDR_W-1:0]   src_a;
+    logic [FPE_ADDR_W-1:0]   src_b;
+    logic [FPE_ADDR_W-1:0]   src_c;
+  } uword_t;
+
+  typedef struct packed {
+    logic [1:0] cmp;
+    logic sticky;
+    logic [FPE_PRED_W-1:0] pred;
+  } cmp_field_t;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_SOLVE,
+    ST_ABORT,
+    ST_OFFER
+  } state_e;
+
+  // Reject a ROM that was generated for another layout
+  if (ROM_WORD_W != $bits(uword_t) || LOOP_LAST >= 2 ** ROM_ADDR_W) begin : g_bad_rom
+    $error("lv_fpe_seq: microword layout differs from the generated ROM");
+  end
+  if (T_RUN != BUILD_STEP + 1 || EXT_INDEX_W < SLOT_W || EXT_INDEX_W > FPE_ADDR_W)
+  begin : g_bad_timing
+    $error("lv_fpe_seq: run length does not match the sequencer timing");
+  end
+
+  state_e state;
+
+  // Job intake and phases
+  assign job_ready = state == ST_IDLE;
+  assign job_accept = job_valid && job_ready;
+  assign solving = state == ST_SOLVE;
+  assign busy = state != ST_IDLE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      step  <= '0;
+    end else begin
+      unique case (state)
+        ST_IDLE: begin
+          step <= STEP_W'(1);
+          if (job_accept) begin
+            state <= job_aborted ? ST_ABORT : ST_SOLVE;
+          end
+        end
+        ST_SOLVE: begin
+          step <= step + 1'b1;
+          if (step == STEP_W'(BUILD_STEP)) begin
+            state <= ST_OFFER;
+          end
+        end
+        ST_ABORT: begin
+          step <= step + 1'b1;
+          if (step == STEP_W'(T_ABORT - 1)) begin
+            state <= ST_OFFER;
+          end
+        end
+        ST_OFFER: begin
+          if (take) begin
+            state <= ST_IDLE;
+          end
+        end
+        default: state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Microcode fetch
+  logic [ROM_ADDR_W-1:0] pc;
+  uword_t word_q;
+  logic word_live;
+  logic [NOP_RUN_W-1:0] hold;
+  logic [LOOP_W-1:0] loop_left;
+  logic [PROGRAM_W-1:0] program_left;
+  logic fetch;
+  logic loop_back;
+
+  assign fetch = (state == ST_IDLE && job_accept && !job_aborted)
+      || (solving && (word_live ? word_q.nop_run == '0 : hold <= NOP_RUN_W'(1)));
+  assign loop_back = pc == ROM_ADDR_W'(LOOP_LAST) && loop_left != '0;
+  assign rom_addr = pc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pc <= '0;
+      word_live <= 1'b0;
+      hold <= '0;
+      loop_left <= LOOP_W'(LOOP_COUNT - 1);
+    end else if (fetch) begin
+      pc <= loop_back ? ROM_ADDR_W'(LOOP_FIRST) : pc + 1'b1;
+      word_live <= 1'b1;
+      if (loop_back) begin
+        loop_left <= loop_left - 1'b1;
+      end
+    end else if (solving && word_live) begin
+      hold <= word_q.nop_run;
+      word_live <= 1'b0;
+    end else if (solving) begin
+      hold <= hold - 1'b1;
+    end else begin
+      pc <= '0;
+      word_live <= 1'b0;
+      loop_left <= LOOP_W'(LOOP_COUNT - 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch) begin
+      word_q <= rom_data;
+    end
+  end
+
+  // Count the program cycles that may issue
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      program_left <= '0;
+    end else if (state == ST_IDLE) begin
+      program_left <= job_accept ? PROGRAM_W'(PROGRAM_CYCLES) : '0;
+    end else if (program_left != '0) begin
+      program_left <= program_left - 1'b1;
+    end
+  end
+
+  // Slot to channel, reference channel first
+  function automatic logic [CH_W-1:0] slot_channel(input logic [CH_W-1:0] reference,
+                                                   input logic [SLOT_W-1:0] slot);
+    logic [CH_W:0] sum;
+    sum = {1'b0, reference} + {1'b0, slot};
+    if (sum >= (CH_W + 1)'(N_CH)) begin
+      sum = sum - (CH_W + 1)'(N_CH);
+    end
+    return sum[CH_W-1:0];
+  endfunction
+
+  // Decode stage
+  logic is_ext;
+  cmp_field_t cmp_field;
+  logic [SLOT_W-1:0] slot;
+  fpe_main_t main_a;
+  fpe_long_t long_a;
+
+  assign ext_issue = solving && word_live && program_left != '0;
+  assign is_ext = word_q.op == FOP_CVT || word_q.op == FOP_LDX;
+  assign cmp_field = cmp_field_t'(word_q.src_c[$bits(cmp_field_t)-1:0]);
+  assign ext_kind = is_ext ? word_q.src_a[EXT_KIND_W-1:0] : '0;
+  assign ext_index = word_q.src_b[EXT_INDEX_W-1:0];
+  assign long_index = word_q.long_index;
+  assign slot = word_q.src_b[SLOT_W-1:0];
+  assign slot_ch = {1'b0, slot} < (SLOT_W + 1)'(N_CH) ? slot_channel(ref_ch, slot) : '0;
+  assign slot_present = {1'b0, slot} < (SLOT_W + 1)'(N_CH) && mask[slot_ch];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      main_a <= '0;
+      long_a <= '0;
+    end else if (ext_issue) begin
+      main_a.op <= word_q.op;
+      main_a.neg_a <= word_q.neg_a;
+      main_a.neg_c <= word_q.neg_c;
+      main_a.dst <= word_q.dst;
+      main_a.src_a <= is_ext ? '0 : word_q.src_a;
+      main_a.src_b <= is_ext ? '0 : word_q.src_b;
+      main_a.src_c <= word_q.op == FOP_FMA ? word_q.src_c : '0;
+      main_a.cmp <= word_q.op == FOP_CMP ? fpe_cmp_e'(cmp_field.cmp) : FCMP_LT;
+      main_a.sticky <= word_q.op == FOP_CMP && cmp_field.sticky;
+      main_a.pred <= word_q.op == FOP_CMP || word_q.op == FOP_SEL ? cmp_field.pred : '0;
+      main_a.scale <= word_q.op == FOP_CVT ? ext_scale : '0;
+      long_a <= long_data;
+    end else begin
+      main_a <= '0;
+      long_a <= '0;
+    end
+  end
+
+  // Issue stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fpe.main_op  <= '0;
+      fpe.long_op  <= '0;
+      fpe.ext_data <= '0;
+    end else begin
+      fpe.main_op  <= main_a;
+      fpe.long_op  <= long_a;
+      fpe.ext_data <= ext_value;
+    end
+  end
+
+  // Read the results back
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fpe.rd_addr <= '0;
+    end else if (solving) begin
+      fpe.rd_addr <= '0;
+      for (int k = 0; k < RESULTS; k++) begin
+        if (step == STEP_W'(READ_STEP - 1 + k)) begin
+          fpe.rd_addr <= RESULT_REGS[k];
+        end
+      end
+    end else begin
+      fpe.rd_addr <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (solving) begin
+      if (step == STEP_W'(READ_STEP)) begin
+        preds <= fpe.preds;
+      end
+      for (int k = 0; k < RESULTS; k++) begin
+        if (step == STEP_W'(READ_STEP + 1 + k)) begin
+          results[k] <= fpe.rd_data;
+        end
+      end
+    end
+  end
+
+  // Record strobe
+  assign build = (solving && step == STEP_W'(BUILD_STEP))
+      || (state == ST_ABORT && step == STEP_W'(T_ABORT - 1));
+
+  // Mark LATE when the queue refuses the first offer, and keep the mark
+  logic offered;
+  logic late_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offered <= 1'b0;
+      late_q  <= 1'b0;
+    end else if (state == ST_OFFER) begin
+      offered <= 1'b1;
+      if (!offered) begin
+        late_q <= !take;
+      end
+    end else begin
+      offered <= 1'b0;
+      late_q  <= 1'b0;
+    end
+  end
+
+  assign late  = offered ? late_q : !take;
+  assign offer = state == ST_OFFER;
+
+endmodule
