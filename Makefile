@@ -154,6 +154,8 @@ check-tables:
 	$(PYTHON) scripts/gen_ddc_tables.py --check
 	$(PYTHON) scripts/lv_asm.py --rom $(BUILD)/tables/lv_solve_rom.svh
 	cmp $(BUILD)/tables/lv_solve_rom.svh rtl/lv_solve_rom.svh
+	$(PYTHON) scripts/lv_usbl_dir_asm.py --rom $(BUILD)/tables/lv_usbl_dir_rom.svh
+	cmp $(BUILD)/tables/lv_usbl_dir_rom.svh rtl/lv_usbl_dir_rom.svh
 	@echo "check-tables: generated tables match"
 
 .PHONY: unit-solver-program
@@ -263,3 +265,23 @@ netlist-test: $(NETLIST_GATES)
 netlist-reset: $(NETLIST_GATES)
 	@echo "netlist-reset: four-state run of the netlist from unknown state"
 	$(NETLIST_RESET_CMD)
+
+# Direction solve (lv_usbl_dir)
+DIR_SOURCES := rtl/lv_pkg.sv rtl/lv_usbl_pkg.sv rtl/if/lv_cfg_if.sv rtl/if/lv_usbl_cfg_if.sv \
+	rtl/if/lv_geom_if.sv rtl/if/lv_stream_if.sv rtl/if/lv_fpe_if.sv \
+	+incdir+rtl $(addprefix rtl/,$(shell cat rtl/lv_fpe.f)) rtl/lv_fpe_seq.sv rtl/lv_usbl_dir.sv \
+	dv/checkers/lv_fpe_checker.sv dv/checkers/lv_usbl_dir_checker.sv \
+	dv/checkers/lv_fpe_bind.sv dv/checkers/lv_usbl_dir_bind.sv dv/unit/dir/lv_usbl_dir_tb.sv
+
+.PHONY: unit-dir unit-dir-program
+unit-dir:
+	@mkdir -p $(BUILD)/dir
+	$(PYTHON) dv/unit/dir/dir_cases.py --out $(BUILD)/dir
+	$(VERILATOR_BUILD) --top-module lv_usbl_dir_tb -Mdir $(BUILD)/dir/obj -o Vtb $(DIR_SOURCES) \
+		> $(BUILD)/dir/build.log 2>&1 || (tail -30 $(BUILD)/dir/build.log; exit 1)
+	$(BUILD)/dir/obj/Vtb +stim=$(BUILD)/dir/stim.txt +expect=$(BUILD)/dir/expect.txt \
+		+verilator+rand+reset+2 $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/dir.dat)
+	$(PYTHON) dv/unit/dir/dir_cases.py --out $(BUILD)/dir --verdict
+
+unit-dir-program:
+	$(PYTHON) dv/unit/dir/dir_program.py --arrays 4000 --jobs $(JOBS)

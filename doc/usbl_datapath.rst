@@ -91,10 +91,10 @@ element, and such a difference is rounded by the conversion. F is exact below
 wavelength by a few parts in 10**8. NCO_FWORD must be below 2**31 (carriers
 below 96 kHz).
 
-The two limits are sampled in the cycle the job is accepted. NCO_FWORD,
-SOUND_SPEED, PLANAR, BELOW and the coordinates are read while the program
-runs, and the rules of the section Geometry banks of the Levee-USBL
-interface specification keep them constant for the job.
+NCO_FWORD, RESIDUAL_LIMIT, NORM_LIMIT and the bank's PLANAR and BELOW are
+sampled in the cycle the job is accepted. SOUND_SPEED and the coordinates are
+read while the program runs, and the rules of the section Geometry banks of
+the Levee-USBL interface specification keep them constant for the job.
 
 =====  ========  ==============  ==================================
 index  name      value           use
@@ -155,6 +155,15 @@ holds when the smallest eigenvalue of the x-y block is at most FLAT t, the
 coplanar (3D) or collinear (planar) set rounded to Q8.24 has a flatness far
 below FLAT and is SINGULAR in every orientation. A set with flatness of at
 least ``2**-17`` is never SINGULAR.
+
+The binary32 error of the direction grows with the conditioning of N, as
+about ``2**-24 / f`` radians for a set of flatness f (the 2x2 figure in planar
+mode). The 0.05 degree target against the float64 solve of the same algorithm
+therefore applies to sets with f of at least ``2**-10``, with a margin of
+about 14. Between FLAT and ``2**-10`` a set is solved and can be VALID
+without any flag while its direction is further off, up to 0.065 degree near
+``f = 2**-15`` and 0.45 degree in the band below ``2**-17`` in the runs of
+``make unit-dir-program``.
 
 RESIDUAL is set when ``RESIDUAL_LIMIT < rho``, or, in 3D mode only, when
 ``NORM_LIMIT < abs(|v| - 1)``. Both comparisons are strict and quiet, so a
@@ -227,8 +236,15 @@ cycle of the program is listed once. Cycles count from the first program
 cycle, and an operation of program cycle p is on the engine's issue port
 ``issue_offset`` (3) cycles after the job is accepted.
 
-``make unit-dir-program`` checks T_DIR and steps the list over random
-noise-free arrays against a float64 solve of the same algorithm.
+``make unit-dir-program`` checks T_DIR and steps the list over 4,000 random
+noise-free arrays (3D and planar, 3 to 8 elements, 18 to 32 kHz, directions
+within 60 degrees of the axis). Every set with f of at least ``2**-10`` must
+be within 0.05 degree of the float64 solve, and no set with f of at least
+``2**-17`` may be SINGULAR. It also solves 400 sets in six orientations
+each. Every coplanar (3D) or collinear (planar) set must be SINGULAR, and
+every set with f of at least ``2**-15`` must not be, in all six. The worst
+direction in the first group was 0.0021 degree from float64 in 3D mode and
+0.0046 degree in planar mode.
 
 Limits
 ------

@@ -1,0 +1,217 @@
+# Direction solve reference: operation list through softfloat, float64 solve
+
+import importlib.util
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+ROOT = pathlib.Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from lvmodel import solver  # noqa: E402
+
+CHANNELS = 8
+SLOTS = 8
+QNAN = 0x7FC00000
+T_UFIX = 10000
+ELEM_ONE = 1 << 24
+FINE_ONE = 1 << 20
+SPEED_ONE = 1 << 16
+RATE = 192000.0
+STATUS = {"VALID": 0, "SINGULAR": 1, "CLAMPED": 2, "FEW": 3, "RESIDUAL": 4, "GAP": 5,
+          "ABORTED": 6, "DUPLICATE": 7, "LATE": 8, "CAND_OVERFLOW": 9, "NONFINITE": 10,
+          "MARGIN": 11}
+
+_ASSEMBLER = []
+_DOCUMENT = []
+
+
+def assembler():
+    # Import the direction assembler once
+    if not _ASSEMBLER:
+        path = ROOT / "scripts" / "lv_usbl_dir_asm.py"
+        spec = importlib.util.spec_from_file_location("lv_usbl_dir_asm", path)
+        module = importlib.util.module_from_spec(spec)
+        spec.loader.exec_module(module)
+        _ASSEMBLER.append(module)
+    return _ASSEMBLER[0]
+
+
+def document():
+    if not _DOCUMENT:
+        _DOCUMENT.append(assembler().ops())
+    return _DOCUMENT[0]
+
+
+def wrap32(value):
+    return solver.wrap32(value)
+
+
+def status_names(status):
+    return [name for name, bit in STATUS.items() if (status >> bit) & 1]
+
+
+def ext_source(job, config, doc):
+    # Ext values as the datapath specification's table gives them
+    constants = {entry["index"]: int(entry["bits"], 16) for entry in doc["constants"]}
+    bank = config["banks"][job["bank"]]
+    ref = job["ref_ch"]
+
+    def slot_channel(index):
+        if index >= CHANNELS:
+            return None
+        ch = (ref + index) % CHANNELS
+        return ch if (job["mask"] >> ch) & 1 else None
+
+    def value(kind, index):
+        if kind == "NONE":
+            return 0
+        if kind == "CONST":
+            return constants[index]
+        if kind == "COUNT":
+            return job["count"]
+        if kind == "SPEED":
+            return bank["speed"]
+        if kind == "NCO":
+            return wrap32(config["nco"])
+        if kind == "PLANAR":
+            return int(bank["planar"])
+        if kind == "SIDE":
+            return -1 if bank["below"] else 1
+        if kind == "RESIDUAL_LIMIT":
+            return config["residual_limit"]
+        if kind == "NORM_LIMIT":
+            return config["norm_limit"]
+        ch = slot_channel(index)
+        if ch is None:
+            return 0
+        if kind == "FINE":
+            return wrap32(job["fine"][ch])
+        axis = "XYZ".index(kind[-1])
+        if axis == 2 and bank["planar"]:
+            return 0
+        return wrap32(bank["coords"][ch][axis] - bank["coords"][ref][axis])
+
+    return value
+
+
+def run(job, config, trace=None):
+    doc = document()
+    engine = solver.run_program(doc, ext_source(job, config, doc), trace=trace)
+    out = {key: engine.regs[reg] for key, reg in doc["result_regs"].items()}
+    out.update({key: bool(engine.preds[p]) for key, p in doc["preds"].items()})
+    return out
+
+
+def engine_writes(job, config):
+    # Register writes of one solve, cycles counted from the accepted job
+    if job["aborted"]:
+        return []
+    doc = document()
+    entries = []
+    run(job, config, trace=entries)
+    writes = []
+    for item in entries:
+        if item["dst_kind"] == "reg":
+            cycle = item["program_cycle"] + doc["issue_offset"] + item["latency"] - 1
+            writes.append((cycle, 0 if item["unit"] == "main" else 1, item["dst"], item["result"]))
+    writes.sort()
+    return writes
+
+
+def build_record(job, config):
+    # Status and direction fields of the record, by the status rules
+    bank = config["banks"][job["bank"]]
+    planar = bool(bank["planar"])
+    solved = not job["aborted"]
+    got = run(job, config) if solved else {}
+    few = job["few"] or job["count"] < (3 if planar else 4)
+    singular = solved and got["singular"]
+    nonfinite = solved and got["nonfinite"]
+    valid = not (singular or nonfinite or few or job["gap"] or job["aborted"])
+    bits = {"VALID": valid, "SINGULAR": singular, "CLAMPED": valid and got.get("clamped", False),
+            "FEW": few, "RESIDUAL": valid and got.get("residual", False), "GAP": job["gap"],
+            "ABORTED": job["aborted"], "DUPLICATE": job["duplicate"],
+            "CAND_OVERFLOW": job["overflow"], "NONFINITE": nonfinite, "MARGIN": job["margin"]}
+    status = sum(1 << STATUS[name] for name, on in bits.items() if on)
+    fields = {key: (got[key] if valid else QNAN) for key in ("ux", "uy", "uz", "rho")}
+    return {"status": status, **fields}
+
+
+def inputs(job, config):
+    # Relative coordinates and range differences of the elements that take part, float64
+    bank = config["banks"][job["bank"]]
+    speed = bank["speed"] / SPEED_ONE
+    carrier = wrap32(config["nco"]) / 2.0 ** 32 * RATE
+    wavelength = speed / carrier
+    ref = job["ref_ch"]
+    rows, ranges = [], []
+    for ch in range(CHANNELS):
+        if not (job["mask"] >> ch) & 1:
+            continue
+        rel = [wrap32(bank["coords"][ch][k] - bank["coords"][ref][k]) / ELEM_ONE for k in range(3)]
+        if bank["planar"]:
+            rel[2] = 0.0
+        rows.append(rel)
+        fine = 0 if ch == ref else wrap32(job["fine"][ch])
+        ranges.append(wavelength * fine / FINE_ONE)
+    return np.array(rows, dtype=float).reshape(-1, 3), np.array(ranges, dtype=float), wavelength
+
+
+def flatness(points, dims=3):
+    points = np.asarray(points, dtype=float)[:, :dims]
+    if len(points) < 2:
+        return 0.0
+    centred = points - points.mean(axis=0)
+    moments = centred.T @ centred
+    trace = float(np.trace(moments))
+    if trace <= 0.0:
+        return 0.0
+    return float(np.linalg.eigvalsh(moments)[0]) / trace
+
+
+def float64_solve(job, config):
+    # The program's algorithm in float64 on the same inputs
+    bank = config["banks"][job["bank"]]
+    planar = bool(bank["planar"])
+    rows, ranges, wavelength = inputs(job, config)
+    dims = 2 if planar else 3
+    result = {"singular": True, "u": None}
+    if len(rows) < dims + 1:
+        return result
+    centred = rows - rows.mean(axis=0)
+    r_centred = ranges - ranges.mean()
+    normal = centred[:, :dims].T @ centred[:, :dims]
+    rhs = centred[:, :dims].T @ r_centred
+    result["flatness"] = flatness(rows, dims)
+    result["singular"] = result["flatness"] <= assembler().CONSTS[1][1]
+    if result["singular"]:
+        return result
+    x = np.linalg.solve(normal, rhs)
+    if planar:
+        radicand = 1.0 - x @ x
+        uz = math.copysign(math.sqrt(max(radicand, 0.0)), -1.0 if bank["below"] else 1.0)
+        u = np.array([-x[0], -x[1], uz])
+        result["clamped"] = radicand < 0.0
+        result["norm"] = 1.0
+    else:
+        norm = float(np.linalg.norm(x))
+        u = -x / norm
+        result["norm"] = norm
+    fit = r_centred + centred @ u
+    result["rho"] = math.sqrt(fit @ fit / len(rows)) / wavelength
+    result["u"] = u
+    return result
+
+
+def angle_deg(a, b):
+    a = np.asarray(a, dtype=float)
+    b = np.asarray(b, dtype=float)
+    cosine = float(a @ b) / (np.linalg.norm(a) * np.linalg.norm(b))
+    return math.degrees(math.acos(max(-1.0, min(1.0, cosine))))
+
+
+def direction_of(entry):
+    return np.array([solver.bits_to_float(entry[key]) for key in ("ux", "uy", "uz")])
