@@ -44,7 +44,8 @@ module lv_usbl_dir #(
   // Reject a ROM that was generated for another layout
   localparam int unsigned LONG_ENTRY_W = $bits(fpe_long_t);
 
-  if (LONG_W != LONG_ENTRY_W || LONG_WORDS > 2 ** LONG_INDEX_W || CONST_W > EXT_INDEX_W)
+  if (LONG_W != LONG_ENTRY_W || LONG_WORDS > 2 ** LONG_INDEX_W || CONST_W > EXT_INDEX_W
+      || ROM_WORDS > 2 ** ROM_ADDR_W)
   begin : g_bad_rom
     $error("lv_usbl_dir: long table layout differs from the generated ROM");
   end

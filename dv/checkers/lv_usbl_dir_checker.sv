@@ -1,9 +1,9 @@
 // Direction solve checker
 
 module lv_usbl_dir_checker #(
-    parameter int unsigned T_DIR = 1000,
+    parameter int unsigned T_DIR   = 1000,
     parameter int unsigned T_ABORT = 16,
-    parameter int unsigned T_UFIX = 10000
+    parameter int unsigned T_UFIX  = 10000
 ) (
     input logic clk,
     input logic rst_n,
@@ -111,8 +111,19 @@ module lv_usbl_dir_checker #(
 
   a_record_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fixes_valid && !fixes_ready |=> !rst_n || ($stable(fixes_status) && $stable(fixes_ux)
-      && $stable(fixes_uy) && $stable(fixes_uz) && $stable(fixes_rho) && $stable(fixes_t_ref)))
+      fixes_valid && !fixes_ready |=> !rst_n || ($stable(
+      fixes_status
+  ) && $stable(
+      fixes_ux
+  ) && $stable(
+      fixes_uy
+  ) && $stable(
+      fixes_uz
+  ) && $stable(
+      fixes_rho
+  ) && $stable(
+      fixes_t_ref
+  )))
   else $error("record changed while it waited");
 
   a_idle_after_reset :
@@ -120,8 +131,13 @@ module lv_usbl_dir_checker #(
   else $error("record offered in the first cycle after reset");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown(jobs_ready) && !$isunknown(fixes_valid) && !$isunknown(solve_busy))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      jobs_ready
+  ) && !$isunknown(
+      fixes_valid
+  ) && !$isunknown(
+      solve_busy
+  ))
   else $error("direction solve handshake unknown");
 
   // One job at a time, one record per job

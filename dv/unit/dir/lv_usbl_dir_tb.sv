@@ -135,11 +135,11 @@ module lv_usbl_dir_tb;
     end
     if (rst_n && accepted != 0 && u_fpe.main_we) begin
       seen[accepted-1].push_back('{0, int'(cycle - accept_cycles[accepted-1]),
-                                  int'(u_fpe.main_waddr), u_fpe.main_wdata});
+                                 int'(u_fpe.main_waddr), u_fpe.main_wdata});
     end
     if (rst_n && accepted != 0 && u_fpe.long_we) begin
       seen[accepted-1].push_back('{1, int'(cycle - accept_cycles[accepted-1]),
-                                  int'(u_fpe.long_waddr), u_fpe.long_wdata});
+                                 int'(u_fpe.long_waddr), u_fpe.long_wdata});
     end
   end
 
@@ -264,8 +264,8 @@ module lv_usbl_dir_tb;
         $display("  %s: record differs", item.name);
         $display("    status %h ux %h uy %h uz %h rho %h", got.status, got.ux, got.uy, got.uz,
                  got.rho);
-        $display("    want   %h ux %h uy %h uz %h rho %h", want_status, item.ux, item.uy,
-                 item.uz, item.rho);
+        $display("    want   %h ux %h uy %h uz %h rho %h", want_status, item.ux, item.uy, item.uz,
+                 item.rho);
       end
       return 1;
     end
@@ -290,9 +290,8 @@ module lv_usbl_dir_tb;
           $display(
               "  %s: write %0d is unit %0d cycle %0d reg %0d data %h, model unit %0d cycle %0d reg %0d data %h",
               item.name, k, seen[index][k].unit, seen[index][k].cycle, seen[index][k].addr,
-              seen[index][k].data, expected_writes[index][k].unit,
-              expected_writes[index][k].cycle, expected_writes[index][k].addr,
-              expected_writes[index][k].data);
+              seen[index][k].data, expected_writes[index][k].unit, expected_writes[index][k].cycle,
+              expected_writes[index][k].addr, expected_writes[index][k].data);
           shown++;
         end
       end
@@ -343,8 +342,8 @@ module lv_usbl_dir_tb;
   task automatic sink();
     int unsigned waited;
     int unsigned wrong;
-    usbl_fix_t first;
-    usbl_fix_t got;
+    usbl_fix_t   first;
+    usbl_fix_t   got;
     for (int k = 0; k < cases.size(); k++) begin
       wrong = 0;
       waited = 0;
