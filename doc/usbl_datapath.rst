@@ -25,7 +25,8 @@ engine (``lv_fpe``) through one fixed program with no data-dependent control
 flow, so every solved job takes the same number of cycles. The program, its
 schedule, its registers and the ROM ``rtl/lv_usbl_dir_rom.svh`` come from
 ``scripts/lv_usbl_dir_asm.py``, which uses the scheduler, register allocator
-and encoder of the Levee-TDOA assembler. The arithmetic of each engine
+and encoder of the Levee-TDOA assembler, and ``make check-tables`` rebuilds
+the ROM and compares it with the committed one. The arithmetic of each engine
 operation is that of the section Floating-point engine of the Levee-TDOA
 datapath specification.
 
