@@ -14,7 +14,10 @@ module lv_regs_geom
     input  logic [      N_CH-1:0][COORD_W-1:0] shadow_z,
     input  logic [   SPEED_W-1:0]              shadow_speed,
     input  logic [APERTURE_W-1:0]              shadow_aperture,
+    input  logic [     BANKS-1:0]              extra_busy,
     output logic                               pending,
+    output logic                               load,
+    output logic                               target,
 
     lv_geom_if.regs geom
 );
@@ -40,7 +43,6 @@ module lv_regs_geom
 
   geom_state_e state;
   logic requested;
-  logic target;
   logic target_free;
   logic start;
   logic [STEP_W-1:0] step;
@@ -63,9 +65,10 @@ module lv_regs_geom
   // Commit into the bank that is not current, once nothing holds it
   // A COMMIT that arrives while one is pending, computing included, is merged into it.
   assign target = !geom.current;
-  assign target_free = !geom.assoc_busy[target] && !geom.solve_busy[target];
+  assign target_free = !geom.assoc_busy[target] && !geom.solve_busy[target] && !extra_busy[target];
   assign start = (state == GEOM_IDLE) && requested && target_free;
   assign pending = requested || (state != GEOM_IDLE);
+  assign load = start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

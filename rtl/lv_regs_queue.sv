@@ -1,15 +1,24 @@
-// Fix queue and record stream
+// Record queue and record stream
 
 module lv_regs_queue
   import lv_pkg::*;
 #(
-    localparam int unsigned COUNT_W = $clog2(FIX_DEPTH + 1)
+    localparam int unsigned COUNT_W = $clog2(FIX_DEPTH + 1),
+    localparam int unsigned BEAT_DATA_W = 64
 ) (
     input logic   clk,
     input logic   rst_n,
     input cycle_t cycle,
 
-    lv_stream_if.sink fixes,
+    // Records laid out as beats
+    input  logic                                    in_valid,
+    output logic                                    in_ready,
+    // The queue writes the sequence number into the first beat, over the bits given there.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic   [FIX_BEATS-1:0][BEAT_DATA_W-1:0] in_beats,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  cycle_t                                  in_release,
+    input  logic                                    in_late,
 
     output logic [63:0] m_axis_tdata,
     output logic        m_axis_tvalid,
@@ -25,26 +34,14 @@ module lv_regs_queue
   localparam int unsigned BEAT_W = $clog2(FIX_BEATS);
   localparam int unsigned SLOT_W = $clog2(FIX_DEPTH);
   localparam int unsigned PTR_W = SLOT_W + 1;
-  localparam int unsigned BEAT_DATA_W = 64;
   localparam int unsigned PREFETCH = 4;
   localparam int unsigned READ_LATENCY = 2;
   localparam int unsigned LEVEL_W = $clog2(PREFETCH + 1);
-  localparam int unsigned DT_BEAT = 4;
+  localparam int unsigned SEQ_LSB = 32;
 
   typedef logic [PTR_W-1:0] ptr_t;
   typedef logic [BEAT_DATA_W-1:0] beat_t;
   typedef logic [FIX_BEATS-1:0][BEAT_DATA_W-1:0] record_t;
-
-  typedef struct packed {
-    logic [SEQ_W-1:0] seq;
-    logic [MAX_CH-1:0] mask;
-    logic reserved;
-    logic [CH_W-1:0] ref_ch;
-    logic bank;
-    logic [CODE_W-1:0] code;
-    logic [3:0] count;
-    logic [STATUS_W-1:0] status;
-  } head_beat_t;
 
   typedef struct packed {
     logic  first;
@@ -52,30 +49,13 @@ module lv_regs_queue
     beat_t data;
   } out_beat_t;
 
-  // Lay out a record as its beats
-  // The release cycle is kept in flops beside the memory and is not part of the record.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic record_t pack_record(input fix_t fix, input logic [SEQ_W-1:0] seq);
-    record_t record;
-    head_beat_t head;
-    head.seq = seq;
-    head.mask = fix.mask;
-    head.reserved = 1'b0;
-    head.ref_ch = fix.ref_ch;
-    head.bank = fix.bank;
-    head.code = fix.code;
-    head.count = fix.count;
-    head.status = fix.status;
-    record[0] = head;
-    record[1] = BEAT_DATA_W'(fix.t_ref);
-    record[2] = {fix.y, fix.x};
-    record[3] = {fix.range, fix.z};
-    for (int pair = 0; pair < MAX_CH / 2; pair++) begin
-      record[DT_BEAT+pair] = {fix.dt[2*pair+1], fix.dt[2*pair]};
-    end
-    return record;
+  // Number a record in its first beat
+  function automatic record_t number_record(input record_t record, input logic [SEQ_W-1:0] seq);
+    record_t numbered;
+    numbered = record;
+    numbered[0][SEQ_LSB+:SEQ_W] = seq;
+    return numbered;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Pointers, one wrap bit above the slot
   ptr_t tail_ptr;
@@ -120,8 +100,8 @@ module lv_regs_queue
   // Accept a record when a slot is free and the writer can take it
   assign queue_full = (tail_ptr - head_ptr) == PTR_W'(FIX_DEPTH);
   assign write_last = write_beat == BEAT_W'(FIX_BEATS - 1);
-  assign fixes.ready = !queue_full && (!writing || write_last);
-  assign accept = fixes.valid && fixes.ready;
+  assign in_ready = !queue_full && (!writing || write_last);
+  assign accept = in_valid && in_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -156,13 +136,13 @@ module lv_regs_queue
   // The stored time is one cycle early, so the release flag is a flop by the release cycle.
   always_ff @(posedge clk) begin
     if (accept) begin
-      staged <= pack_record(fixes.data, seq_number);
-      release_due[tail_ptr[SLOT_W-1:0]] <= fixes.data.release_cycle - 1'b1;
+      staged <= number_record(in_beats, seq_number);
+      release_due[tail_ptr[SLOT_W-1:0]] <= in_release - 1'b1;
     end
   end
 
   assign record_written = accept;
-  assign record_late = accept && fixes.data.status[ST_LATE];
+  assign record_late = accept && in_late;
 
   // Release records in order as their time comes
   assign release_pending = release_ptr != tail_ptr;

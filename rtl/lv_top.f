@@ -30,6 +30,7 @@ rtl/lv_fpe_sqrt.sv
 rtl/lv_fpe_misc.sv
 rtl/lv_fpe.sv
 rtl/lv_solve.sv
+rtl/lv_regs_core.sv
 rtl/lv_regs_geom.sv
 rtl/lv_regs_queue.sv
 rtl/lv_regs.sv
