@@ -172,8 +172,12 @@ The unwrap and the direction solve read NCO_FWORD and CABLE_DELAY when they
 take a job. A static register can be written only while RUN is low, but jobs
 closed before RUN fell may still be waiting then. To have every record of a run
 computed with the run's settings, write static registers only after the last
-record of the run has been offered (STATUS records 0 and no window open, which
-holds T_UFIX cycles after RUN falls).
+record of the run has been offered. Clearing RUN closes every open window, a
+few tens of cycles after the CTRL write (the delay is given in the section
+Latency of the Levee-TDOA interface specification), and each record is offered
+T_UFIX cycles after its close. STATUS counts only the records that have
+reached the record queue, so a STATUS record count of 0 alone does not show
+that the run's records have all been offered.
 
 Direction records
 -----------------
