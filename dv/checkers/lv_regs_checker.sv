@@ -5,6 +5,7 @@ module lv_regs_checker
 #(
     parameter int unsigned N_CH = 8,
     parameter int unsigned N_CODES = 8,
+    parameter type payload_t = fix_t,
     localparam int unsigned COUNT_W = $clog2(FIX_DEPTH + 1)
 ) (
     input logic clk,
@@ -32,17 +33,17 @@ module lv_regs_checker
     input logic             irq,
 
     // Fix queue
-    input logic               fix_valid,
-    input logic               fix_ready,
-    input fix_t               fix_data,
-    input logic [COUNT_W-1:0] records,
-    input logic [COUNT_W-1:0] released,
-    input logic               buffer_push,
-    input logic               buffer_room,
-    input logic [       63:0] m_axis_tdata,
-    input logic               m_axis_tvalid,
-    input logic               m_axis_tready,
-    input logic               m_axis_tlast
+    input logic                   fix_valid,
+    input logic                   fix_ready,
+    input payload_t               fix_data,
+    input logic     [COUNT_W-1:0] records,
+    input logic     [COUNT_W-1:0] released,
+    input logic                   buffer_push,
+    input logic                   buffer_room,
+    input logic     [       63:0] m_axis_tdata,
+    input logic                   m_axis_tvalid,
+    input logic                   m_axis_tready,
+    input logic                   m_axis_tlast
 );
 
   localparam int unsigned BEAT_W = $clog2(FIX_BEATS);
@@ -209,8 +210,11 @@ module lv_regs_checker
   cover property (@(posedge clk) disable iff (!rst_n) fix_valid && !fix_ready);
 
   c_commit_while_window_open :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && current != $past(current) && assoc_held[!current]);
+  cover property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && current != $past(
+      current
+  ) && assoc_held[!current]);
 
   c_both_banks_held :
   cover property (@(posedge clk) disable iff (!rst_n) held == '1);
