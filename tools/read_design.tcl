@@ -1,7 +1,18 @@
 # Platform libraries and the design read for synthesis
 
 # Takes platform_dir, file_list and threads, and optionally keep_units, from
-# the script that sources it, which also defines say.
+# the script that sources it, which also defines say. The top is lv_top unless
+# the environment names another in SYNTH_TOP.
+
+# Choose the top, and for lv_usbl_top the units of its slack table
+set top lv_top
+if {[info exists ::env(SYNTH_TOP)] && $::env(SYNTH_TOP) ne ""} {
+  set top $::env(SYNTH_TOP)
+}
+if {$top eq "lv_usbl_top" && [info exists units]} {
+  set units {lv_ingest lv_ddc lv_corr lv_detect lv_assoc lv_usbl_unwrap lv_fpe lv_usbl_dir lv_usbl_regs}
+  set instances {u_ingest u_ddc u_corr u_detect u_assoc u_unwrap u_fpe u_dir u_regs}
+}
 
 # Check the platform
 set lib_dir $platform_dir/lib/NLDM
@@ -55,11 +66,11 @@ if {[info exists keep_units]} {
   set_keep_hierarchy -in_place $keep_units
 }
 
-set rtl_options [list -top lv_top]
+set rtl_options [list -top $top]
 foreach dir $include_dirs {
   lappend rtl_options -include $dir
 }
-say "reading [llength $sources] sources from $file_list"
+say "reading [llength $sources] sources of $top from $file_list"
 read_rtl {*}$rtl_options {*}$sources
 
 # Keep stored values in their own polarity for equivalence checks

@@ -1,16 +1,19 @@
 # Tool commands for the steps that run on the team's licensed tools
 
-# Elaboration check: latches, loops, undriven and multiply driven nets
+# Elaboration check: latches, loops, undriven and multiply driven nets, called
+# with the top and its file list
 ELAB_TOOL := gatesyn
-ELAB_CMD = $(ELAB_TOOL) lint --top $(TOP) --rules chip --check-all --no-latches \
-	--clock clk --reset rst_n $(addprefix --ours ,$(MACRO_MODELS)) $(RTL_FILES)
+ELAB_CMD = $(ELAB_TOOL) lint --top $(1) --rules chip --check-all --no-latches \
+	--clock clk --reset rst_n $(addprefix --ours ,$(MACRO_MODELS)) -f $(2)
 
 # Synthesis at the slow corner, with the platform of OpenROAD-flow-scripts
 SYNTH_TOOL := gatesyn
 SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_EFFORT ?= medium
-SYNTH_CMD = $(SYNTH_TOOL) tools/synth.tcl $(SYNTH_PLATFORM) $(RTL_F) $(SYNTH_SDC) $(SYNTH_DIR) \
-	$(JOBS) $(SYNTH_EFFORT)
+# A top other than lv_top is read from its own file list, rtl/TOP.f
+SYNTH_RTL_F = $(if $(filter lv_top,$(TOP)),$(RTL_F),rtl/$(TOP).f)
+SYNTH_CMD = SYNTH_TOP=$(TOP) $(SYNTH_TOOL) tools/synth.tcl $(SYNTH_PLATFORM) $(SYNTH_RTL_F) \
+	$(SYNTH_SDC) $(SYNTH_DIR) $(JOBS) $(SYNTH_EFFORT)
 
 # Layout synthesis, with each unit kept as a module of its own
 PNR_SYNTH_CMD = $(SYNTH_TOOL) tools/pnr_synth.tcl $(SYNTH_PLATFORM) $(RTL_F) $(SYNTH_SDC) \
