@@ -30,22 +30,35 @@ SYNTH_SDC := syn/lv_top.sdc
 
 all: lint elab test
 
-# Lint both parameter sets
+# Lint both tops at both parameter sets
+USBL_TOP := lv_usbl_top
+USBL_F := rtl/lv_usbl_top.f
+
 lint:
-	@echo "lint: verilator -Wall, full size"
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) -f $(MACRO_F)
-	@echo "lint: verilator -Wall, proof size"
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(PROOF_PARAMS) -f $(RTL_F) -f $(MACRO_F)
-	@echo "lint: slang, full size"
-	slang --top $(TOP) -f $(RTL_F) -f $(MACRO_F) -q
-	@echo "lint: slang, proof size"
-	slang --top $(TOP) -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(RTL_F) -f $(MACRO_F) -q
+	@echo "lint: verilator -Wall, lv_top full size"
+	$(VERILATOR) --lint-only -Wall --top-module lv_top -f $(RTL_F) -f $(MACRO_F)
+	@echo "lint: verilator -Wall, lv_top proof size"
+	$(VERILATOR) --lint-only -Wall --top-module lv_top $(PROOF_PARAMS) -f $(RTL_F) -f $(MACRO_F)
+	@echo "lint: slang, lv_top full size"
+	slang --top lv_top -f $(RTL_F) -f $(MACRO_F) -q
+	@echo "lint: slang, lv_top proof size"
+	slang --top lv_top -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(RTL_F) -f $(MACRO_F) -q
+	@echo "lint: verilator -Wall, $(USBL_TOP) full size"
+	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) -f $(USBL_F) -f $(MACRO_F)
+	@echo "lint: verilator -Wall, $(USBL_TOP) proof size"
+	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) $(PROOF_PARAMS) -f $(USBL_F) -f $(MACRO_F)
+	@echo "lint: slang, $(USBL_TOP) full size"
+	slang --top $(USBL_TOP) -f $(USBL_F) -f $(MACRO_F) -q
+	@echo "lint: slang, $(USBL_TOP) proof size"
+	slang --top $(USBL_TOP) -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(USBL_F) -f $(MACRO_F) -q
 	@echo "lint: passed"
 
-# Elaborate for synthesis
+# Elaborate both tops for synthesis
 elab:
-	@echo "elab: reading $(TOP) for latches, loops and drivers"
-	$(ELAB_CMD)
+	@echo "elab: reading lv_top for latches, loops and drivers"
+	$(call ELAB_CMD,lv_top,$(RTL_F))
+	@echo "elab: reading $(USBL_TOP) for latches, loops and drivers"
+	$(call ELAB_CMD,$(USBL_TOP),$(USBL_F))
 	@echo "elab: passed"
 
 synth:
