@@ -33,6 +33,7 @@ rtl/lv_fpe_div.sv
 rtl/lv_fpe_sqrt.sv
 rtl/lv_fpe_misc.sv
 rtl/lv_fpe.sv
+rtl/lv_fpe_seq.sv
 rtl/lv_regs_core.sv
 rtl/lv_regs_geom.sv
 rtl/lv_regs_queue.sv
