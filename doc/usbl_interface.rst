@@ -151,7 +151,10 @@ offset     name                    class   reset       fields
 =========  ======================  ======  ==========  ==========================================================
 
 The counters, the interrupt causes and IRQ_THRESHOLD are those of Levee-TDOA,
-with records in place of fixes.
+with records in place of fixes. Software finds the offsets, fields, reset
+values and record layout as C macros in ``include/lv_usbl_regs.h``. Their
+names begin with ``LVU_``, so the header can be included beside the Levee-TDOA
+one.
 
 Geometry banks
 ~~~~~~~~~~~~~~
