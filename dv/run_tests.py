@@ -110,9 +110,9 @@ PLAIN_BUILD = {
 
 # Tests that run no simulation, so they leave no coverage data, with the reason
 NO_COVERAGE_DATA = {
-    "unit_solver_program": "it checks the solver program with the assembler in Python",
+    "unit_solver_program": "it checks the solver program in Python",
     "tables": "it compares the generated tables with their generators",
-    "unit_dir_program": "it checks the direction program with the assembler in Python",
+    "unit_dir_program": "it checks the direction program in Python",
 }
 
 TIMEOUT_SECONDS = 3000
