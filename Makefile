@@ -91,7 +91,7 @@ $(BUILD)/usbl_tb/Vlv_usbl_tb: $(USBL_TB_LISTS) $(USBL_TB_SOURCES) $(wildcard rtl
 		$(addprefix -f ,$(USBL_TB_LISTS)) > $(BUILD)/usbl_tb.log 2>&1 \
 		|| (tail -40 $(BUILD)/usbl_tb.log; exit 1)
 
-# Every self-checking test, built with coverage, which stays in $(BUILD)/cov/data
+# Every self-checking test, built with coverage, its data kept in $(BUILD)/cov/data
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)
 
@@ -128,7 +128,7 @@ formal:
 test-long:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --long --build $(BUILD)
 
-# Line, branch and cover-point coverage of the last make test, run again by none
+# Line, branch and cover-point coverage from the data of the last make test
 coverage:
 	$(PYTHON) dv/coverage_report.py $(BUILD)/cov
 
