@@ -36,6 +36,7 @@ UNIT_TESTS = {
     "unit_unwrap": ["make --no-print-directory unit-unwrap JOBS=2"],
     "unit_dir": ["make --no-print-directory unit-dir JOBS=2"],
     "unit_dir_program": ["make --no-print-directory unit-dir-program"],
+    "model_usbl_selftest": ["PYTHONPATH=dv/model python3 -m lvmodel.usbl_selftest"],
 }
 
 # Top-level cases of lv_top, each a definition in dv/tests/cases
@@ -113,6 +114,7 @@ NO_COVERAGE_DATA = {
     "unit_solver_program": "it checks the solver program in Python",
     "tables": "it compares the generated tables with their generators",
     "unit_dir_program": "it checks the direction program in Python",
+    "model_usbl_selftest": "it checks the Levee-USBL reference model in Python",
 }
 
 TIMEOUT_SECONDS = 3000
