@@ -265,6 +265,10 @@ def main():
     # Print the companion's figures without judging them
     print("coverage: the Levee-USBL-only RTL and cover points below are printed but not yet judged")
     companion = report_lines("Levee-USBL-only RTL", companion_rows)
+    seen = {ROOT / row[0] for row in companion_rows}
+    for path in sorted(path for path in rtl.rglob("*.sv*") if is_companion(path.resolve())):
+        if path.resolve() not in seen and "sim" not in path.relative_to(rtl).parts:
+            print(f"{str(path.relative_to(ROOT)):40s} {'no data':>14s}")
     if companion_rows:
         print(f"measured line coverage {percent(companion[0], companion[1]):.1f}% of {companion[1]} "
               f"lines, branch coverage {percent(companion[2], companion[3]):.1f}% of {companion[3]} "
