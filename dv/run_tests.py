@@ -19,7 +19,10 @@ BUILD = DEFAULT_BUILD
 LOGS = BUILD / "logs"
 CASES = ROOT / "dv" / "tests" / "cases"
 MODEL_ENV = {"PYTHONPATH": str(ROOT / "dv" / "model")}
-COVERAGE_FLAGS = "--coverage-line --coverage-user"
+
+# Split the generated functions in the coverage build, because otherwise one
+# function declares every coverage point and takes the compiler about ten minutes
+COVERAGE_FLAGS = "--coverage-line --coverage-user --output-split-cfuncs 500"
 
 # Unit testbenches: name, then the commands run in order from the repository root
 UNIT_TESTS = {
