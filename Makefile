@@ -277,12 +277,16 @@ unit-cordic:
 		> $(BUILD)/cordic/build.log 2>&1 || (tail -30 $(BUILD)/cordic/build.log; exit 1)
 	$(BUILD)/cordic/obj/Vtb +vectors=$(BUILD)/cordic/vectors.txt +verilator+rand+reset+2 \
 		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic.dat)
-	@echo "cordic: detector phase build, full size"
-	@mkdir -p $(BUILD)/cordic/detect
-	$(PYTHON) dv/unit/detect/detect_cases.py --out $(BUILD)/cordic/detect
-	$(VERILATOR_BUILD) --top-module lv_detect_tb -Mdir $(BUILD)/cordic/detect/obj -o Vtb -GPHASE=1 \
-		$(DETECT_SOURCES) > $(BUILD)/cordic/detect/build.log 2>&1 \
-		|| (tail -30 $(BUILD)/cordic/detect/build.log; exit 1)
-	$(BUILD)/cordic/detect/obj/Vtb +stim=$(BUILD)/cordic/detect/stim.txt \
-		+expect=$(BUILD)/cordic/detect/expect.txt +verilator+rand+reset+2 \
-		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic_detect.dat)
+	@for size in full proof; do \
+		out=$(BUILD)/cordic/detect_$$size; \
+		sizes=$$([ $$size = proof ] && echo "-GN_CH=2 -GN_CODES=2"); \
+		echo "cordic: detector phase build, $$size size"; \
+		mkdir -p $$out; \
+		$(PYTHON) dv/unit/detect/detect_cases.py --out $$out \
+			$$([ $$size = proof ] && echo "--n-ch 2 --n-codes 2") || exit 1; \
+		$(VERILATOR_BUILD) --top-module lv_detect_tb -Mdir $$out/obj -o Vtb -GPHASE=1 $$sizes \
+			$(DETECT_SOURCES) > $$out/build.log 2>&1 || { tail -30 $$out/build.log; exit 1; }; \
+		$$out/obj/Vtb +stim=$$out/stim.txt +expect=$$out/expect.txt +verilator+rand+reset+2 \
+			$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic_detect_$$size.dat) \
+			|| exit 1; \
+	done

@@ -188,6 +188,7 @@ module lv_detect #(
   msg_type msg_in;
   det_msg_t arrival_msg;
   det_msg_t marker_msg;
+  det_msg_t msg_plain;
   logic msg_out_valid;
   logic [MSG_LEVEL_W-1:0] msg_level;
 
@@ -428,8 +429,9 @@ module lv_detect #(
   end
 
   assign push_arrival = s3_live && s3_arrival.valid && phase == PH_ARRIVAL;
-  assign push_marker  = s3_valid && s3_info.last && phase == PH_MARKER;
+  assign push_marker = s3_valid && s3_info.last && phase == PH_MARKER;
   assign msg_in_valid = push_arrival || push_marker;
+  assign msg_plain = push_marker ? marker_msg : arrival_msg;
 
   lv_fifo #(
       .payload_t(msg_type),
@@ -489,9 +491,7 @@ module lv_detect #(
 
     assign word_wdata = {s3_turns, s3_next};
     assign state_rdata = word_rdata[STATE_W-1:0];
-    assign msg_in = msg_type'(with_phase(
-        push_marker ? marker_msg : arrival_msg, push_marker ? '0 : s3_arrival_turn
-    ));
+    assign msg_in = msg_type'(with_phase(msg_plain, push_marker ? '0 : s3_arrival_turn));
   end else begin : g_no_turns
     if ($bits(msg_type) != $bits(det_msg_t)) begin : g_bad_msg
       $error("the detector without phase sends det_msg_t");
@@ -503,7 +503,7 @@ module lv_detect #(
     assign s3_arrival_turn = '0;
     assign word_wdata = s3_next;
     assign state_rdata = word_rdata;
-    assign msg_in = msg_type'(push_marker ? marker_msg : arrival_msg);
+    assign msg_in = msg_type'(msg_plain);
   end
 
   // Mark entries written in this run and epoch
