@@ -156,6 +156,7 @@ module lv_detect #(
   // Phase pipeline, tied off without the phase build
   // verilator lint_off UNUSEDSIGNAL
   // The checker reads these in both builds.
+  logic cordic_start;
   logic cordic_valid;
   det_turns_t s3_turns;
   turn_t s3_arrival_turn;
@@ -464,10 +465,12 @@ module lv_detect #(
     end
 
     // Measure the phase beside the power
+    assign cordic_start = s0_valid && phase == PH_CORDIC;
+
     lv_cordic u_cordic (
         .clk(clk),
         .rst_n(rst_n),
-        .in_valid(s0_valid && phase == PH_CORDIC),
+        .in_valid(cordic_start),
         .in_i(s0_beat.i),
         .in_q(s0_beat.q),
         .out_valid(cordic_valid),
@@ -498,6 +501,7 @@ module lv_detect #(
     end
 
     assign s1_turns = '0;
+    assign cordic_start = 1'b0;
     assign cordic_valid = 1'b0;
     assign s3_turns = '0;
     assign s3_arrival_turn = '0;

@@ -24,6 +24,7 @@ bind lv_detect lv_detect_checker #(
     .code_len(code_len),
     .w_det(cfg.w_det),
     .slot_end(slot_end),
+    .cordic_start(cordic_start),
     .cordic_valid(cordic_valid),
     .written_turns(s3_turns),
     .arrival_turn(s3_arrival_turn)

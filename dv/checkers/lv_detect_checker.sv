@@ -29,6 +29,7 @@ module lv_detect_checker #(
     input logic [lv_pkg::W_DET_W-1:0] w_det,
 
     input logic slot_end,
+    input logic cordic_start,
     input logic cordic_valid,
     input lv_detect_pkg::det_turns_t written_turns,
     input lv_pkg::turn_t arrival_turn
@@ -264,11 +265,43 @@ module lv_detect_checker #(
 
   // Phase build
   if (PHASE) begin : g_phase
-    // The CORDIC result lands while its update is in stage 1, before the stage advances
+    // Count the slot ends that each CORDIC input in flight has seen, oldest first
+    localparam int unsigned FLIGHT = 2;
+
+    logic [FLIGHT-1:0][1:0] flight_ends;
+    logic [1:0] flight_count;
+
+    always_ff @(posedge clk) begin
+      logic [FLIGHT-1:0][1:0] aged;
+      logic [1:0] kept;
+      if (!rst_n) begin
+        flight_ends  <= '0;
+        flight_count <= '0;
+      end else begin
+        for (int e = 0; e < FLIGHT; e++) begin
+          aged[e] = flight_ends[e] + 2'((slot_end && flight_ends[e] != 2'd3));
+        end
+        kept = flight_count;
+        if (cordic_valid && flight_count != '0) begin
+          aged[0] = aged[1];
+          aged[1] = '0;
+          kept = flight_count - 1'b1;
+        end
+        if (cordic_start && kept < 2'(FLIGHT)) aged[kept[0]] = '0;
+        flight_ends  <= aged;
+        flight_count <= kept + 2'(cordic_start);
+      end
+    end
+
+    // The result lands while its own update is in stage 1, before the stage advances
     a_turn_in_stage_1 :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cordic_valid |-> stage_valid[1] && !slot_end)
+        cordic_valid |-> flight_count != '0 && flight_ends[0] == 2'd1 && !slot_end && stage_valid[1])
     else $error("carrier phase outside stage 1 of its update");
+
+    a_turn_flight :
+    assert property (@(posedge clk) disable iff (!rst_n) flight_count <= 2'(FLIGHT))
+    else $error("more CORDIC inputs in flight than slots allow");
 
     a_turns_known :
     assert property (@(posedge clk) disable iff (!rst_n) state_write |-> !$isunknown(written_turns))
