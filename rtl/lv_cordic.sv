@@ -102,7 +102,7 @@ module lv_cordic (
     norm_y <= in_t'((coarse_q <<< fine) >>> DROP_W);
   end
 
-  // Turn the left half-plane by half a turn
+  // Turn the left half-plane by half a turn, then rotate toward the positive x axis
   always_ff @(posedge clk) begin
     if (norm_x < 0) begin
       x[0] <= -xy_t'(norm_x);
@@ -113,11 +113,8 @@ module lv_cordic (
       y[0] <= xy_t'(norm_y);
       z[0] <= ROUND_BIAS;
     end
-  end
 
-  // Rotate toward the positive x axis
-  for (genvar i = 0; i < CORDIC_STEPS; i++) begin : g_step
-    always_ff @(posedge clk) begin
+    for (int i = 0; i < CORDIC_STEPS; i++) begin
       if (y[i] < 0) begin
         x[i+1] <= x[i] - (y[i] >>> i);
         y[i+1] <= y[i] + (x[i] >>> i);
