@@ -13,6 +13,10 @@ def bank_window(aperture, speed):
     return min(WINDOW_MAX, -((-aperture * RATE) // speed))
 
 
+def phase_window(window):
+    return window + (window >> 4) + 2
+
+
 def bank_scale(speed):
     return (speed * (1 << 25) + RATE) // (2 * RATE)
 
@@ -33,12 +37,17 @@ class Window:
         self.t_a = t_a
         self.bank = bank
         self.tags = {}
+        self.phases = {}
         self.gap = False
         self.duplicate = False
         self.overflow = False
 
 
 class Association:
+    # The carrier phase build widens the window, counts FEW from fewer arrivals and puts phases in the job
+    phase_build = False
+    min_arrivals = 5
+
     def __init__(self, config, bank, run=True):
         self.config = config
         self.bank = bank
@@ -49,13 +58,16 @@ class Association:
         self.arr_dropped = 0
         self.duplicates = 0
 
+    def span(self, bank):
+        return phase_window(bank.window) if self.phase_build else bank.window
+
     def guard(self, code):
         return (4 * self.config.code_len[code] + self.config.w_det + 2) * 8 + CABLE_RANGE
 
     def extent(self, window):
         length = self.config.code_len[window.code]
         low = (window.t_a - self.guard(window.code) * FRAC) % TAG_MOD
-        high = (window.t_a + (window.bank.window + 32 * length + CABLE_RANGE) * FRAC) % TAG_MOD
+        high = (window.t_a + (self.span(window.bank) + 32 * length + CABLE_RANGE) * FRAC) % TAG_MOD
         return low, high
 
     def overlaps(self, window, gap_lo, gap_hi):
@@ -64,7 +76,7 @@ class Association:
 
     def close_bound(self, window):
         length = self.config.code_len[window.code]
-        margin = window.bank.window + 64 * length + 8 * self.config.w_det + 320
+        margin = self.span(window.bank) + 64 * length + 8 * self.config.w_det + 320
         return (window.t_a + margin * FRAC) % TAG_MOD
 
     def on_arrival(self, message):
@@ -80,7 +92,7 @@ class Association:
             if self.last_disc is not None and self.overlaps(window, *self.last_disc):
                 window.gap = True
         offset = tag_diff(message["tag"], window.t_a)
-        if offset < -self.guard(code) * FRAC or offset > window.bank.window * FRAC:
+        if offset < -self.guard(code) * FRAC or offset > self.span(window.bank) * FRAC:
             self.arr_dropped += 1
             return
         if message["ch"] in window.tags:
@@ -88,6 +100,8 @@ class Association:
             window.duplicate = True
             return
         window.tags[message["ch"]] = message["tag"]
+        if self.phase_build:
+            window.phases[message["ch"]] = message["phase"]
         if message["cut"]:
             window.gap = True
         if message["overflow"]:
@@ -131,10 +145,12 @@ class Association:
             "gap": window.gap,
             "aborted": aborted,
             "duplicate": window.duplicate,
-            "few": len(window.tags) < 5,
+            "few": len(window.tags) < self.min_arrivals,
             "overflow": window.overflow,
             "position": position,
         })
+        if self.phase_build:
+            self.jobs[-1]["phase"] = [window.phases.get(ch, 0) for ch in range(self.config.channels)]
 
     def process(self, messages):
         for message in messages:

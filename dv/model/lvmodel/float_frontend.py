@@ -87,23 +87,29 @@ class FloatDetector:
         self.w = 0
         self.count = 0
         self.candidates = []
+        self.newest_phase = 0.0
 
     def arrival(self, cut):
         if not self.candidates:
             return None
-        return {"code": self.code, "ch": self.ch, "time": self.candidates[0][1], "cut": cut,
-                "level": self.candidates[0][0] / self.candidates[-1][0]}
+        out = {"code": self.code, "ch": self.ch, "time": self.candidates[0][1], "cut": cut,
+               "level": self.candidates[0][0] / self.candidates[-1][0]}
+        # Carrier phase build
+        if len(self.candidates[0]) > 2:
+            out["phase"] = self.candidates[0][2]
+        return out
 
-    def offer(self, value, time):
+    def offer(self, value, time, phase=None):
+        entry = (value, time) if phase is None else (value, time, phase)
         if not self.candidates:
-            self.candidates.append((value, time))
+            self.candidates.append(entry)
             return
         if value <= self.candidates[-1][0]:
             return
         if len(self.candidates) == frontend.CANDIDATES:
-            self.candidates[-1] = (value, time)
+            self.candidates[-1] = entry
         else:
-            self.candidates.append((value, time))
+            self.candidates.append(entry)
         while self.candidates[0][0] < value * FIRST_PATH_RATIO:
             self.candidates.pop(0)
 
@@ -125,7 +131,7 @@ class FloatDetector:
             return False
         return True
 
-    def update(self, value, energy, time, run_len, config):
+    def update(self, value, energy, time, run_len, config, phase=None):
         length = self.length
         out = None
         clean = run_len >= 32 * length + 54
@@ -141,7 +147,8 @@ class FloatDetector:
                 b = self.history[0]
                 if a < b >= value:
                     delta = (value - a) / (2.0 * (2.0 * b - a - value))
-                    self.offer(b, time - 8.0 + 8.0 * self.correct(delta))
+                    held = None if phase is None else self.newest_phase
+                    self.offer(b, time - 8.0 + 8.0 * self.correct(delta), held)
                 if self.w == 4 * length + config.w_det:
                     out = self.arrival(False)
                     self.mode = HOLDOFF
@@ -162,16 +169,21 @@ class FloatDetector:
                 self.candidates = []
         self.history.insert(0, value)
         del self.history[frontend.CFAR_CELLS:]
+        if phase is not None:
+            self.newest_phase = phase
         self.updates += 1
         return out
 
 
 class FloatFrontEnd:
-    def __init__(self, indices, samples, config, base_index, coefficients=None):
+    def __init__(self, indices, samples, config, base_index, coefficients=None, phase=False):
         self.config = config
         self.ingest = frontend.Ingest(indices, samples, config)
         self.ddc = FloatDdc(self.ingest, config, coefficients)
         self.corr = FloatCorrelator(self.ddc, config)
+
+        # Carrier phase build, in turns from 0 to 1
+        self.phase = np.mod(np.arctan2(self.corr.cq, self.corr.ci) / (2.0 * np.pi), 1.0) if phase else None
         bias = frontend.bias_table()
         self.detectors = [[FloatDetector(code, ch, config.code_len[code], bias) for ch in range(config.channels)]
                           for code in range(config.codes)]
@@ -196,8 +208,9 @@ class FloatFrontEnd:
                 cq = self.corr.cq[code, position]
                 energy = self.corr.energy[code, position]
                 detector = self.detectors[code][ch]
+                phase = None if self.phase is None else float(self.phase[code, position])
                 arrival = detector.update(ci * ci + cq * cq, energy, self.corr_time(position, ch, code), run_len,
-                                          config)
+                                          config, phase)
                 if arrival is not None:
                     arrival["position"] = self.ingest.source[position]
                     out.append(arrival)

@@ -240,7 +240,7 @@ IDLE, WINDOW, HOLDOFF = range(3)
 
 class Detector:
     __slots__ = ("code", "ch", "length", "bias", "history", "updates", "mode", "w", "count", "candidates",
-                 "overflow", "epoch")
+                 "overflow", "epoch", "newest_phase")
 
     def __init__(self, code, ch, length, bias=None):
         self.code = code
@@ -258,28 +258,35 @@ class Detector:
         self.candidates = []
         self.overflow = False
         self.epoch = epoch
+        self.newest_phase = 0
 
     def arrival(self, cut):
         if not self.candidates:
             return None
-        return {"code": self.code, "ch": self.ch, "tag": self.candidates[0][1], "epoch": self.epoch, "cut": cut,
-                "overflow": self.overflow}
+        out = {"code": self.code, "ch": self.ch, "tag": self.candidates[0][1], "epoch": self.epoch, "cut": cut,
+               "overflow": self.overflow}
+        # Carrier phase build
+        if len(self.candidates[0]) > 2:
+            out["phase"] = self.candidates[0][2]
+        return out
 
-    def offer(self, value, tag):
+    def offer(self, value, tag, phase=None):
+        entry = (value, tag) if phase is None else (value, tag, phase)
         if not self.candidates:
-            self.candidates.append((value, tag))
+            self.candidates.append(entry)
             return
         if value <= self.candidates[-1][0]:
             return
         if len(self.candidates) == CANDIDATES:
-            self.candidates[-1] = (value, tag)
+            self.candidates[-1] = entry
             self.overflow = True
         else:
-            self.candidates.append((value, tag))
+            self.candidates.append(entry)
         while self.candidates[0][0] << FIRST_PATH_SHIFT < value * FIRST_PATH_NUM:
             self.candidates.pop(0)
 
-    def update(self, value, energy, tag, run_len, config):
+    def update(self, value, energy, tag, run_len, config, phase=None):
+        # With a phase, a candidate takes the phase of its centre sample, which is the newest one held
         length = self.length
         out = None
         clean = run_len >= 32 * length + 54
@@ -299,7 +306,8 @@ class Detector:
                     delta = (FRAC * abs(numerator) + denominator) // (2 * denominator)
                     if numerator < 0:
                         delta = -delta
-                    self.offer(b, (tag - 8 * FRAC + 8 * self.correct(delta)) % TAG_MOD)
+                    held = None if phase is None else self.newest_phase
+                    self.offer(b, (tag - 8 * FRAC + 8 * self.correct(delta)) % TAG_MOD, held)
                 if self.w == 4 * length + config.w_det:
                     out = self.arrival(False)
                     self.mode = HOLDOFF
@@ -320,6 +328,8 @@ class Detector:
                 self.overflow = False
         self.history.insert(0, value)
         del self.history[CFAR_CELLS:]
+        if phase is not None:
+            self.newest_phase = phase
         self.updates += 1
         return out
 
@@ -343,11 +353,14 @@ class Detector:
 class FrontEnd:
     """Runs the chain and yields the detector messages in emission order."""
 
-    def __init__(self, indices, samples, config, coefficients=None, correct_bias=True):
+    def __init__(self, indices, samples, config, coefficients=None, correct_bias=True, phase_of=None):
         self.config = config
         self.ingest = Ingest(indices, samples, config)
         self.ddc = Ddc(self.ingest, config, coefficients)
         self.corr = Correlator(self.ddc, config)
+
+        # Carrier phase build, with phase_of mapping the correlation arrays to turns
+        self.phase = None if phase_of is None else phase_of(self.corr.ci, self.corr.cq)
 
         # The bias measurement runs without the table, because the table is derived from it
         self.bias = bias_table() if correct_bias else None
@@ -378,7 +391,8 @@ class FrontEnd:
                 cq = int(self.corr.cq[code, position])
                 value = cell_value(ci * ci + cq * cq)
                 energy = int(self.corr.energy[code, position])
-                arrival = detector.update(value, energy, self.corr_tag(position, code), run_len, config)
+                phase = None if self.phase is None else int(self.phase[code, position])
+                arrival = detector.update(value, energy, self.corr_tag(position, code), run_len, config, phase)
                 if arrival is not None:
                     arrival["kind"] = "arrival"
                     arrival["position"] = ingest.source[position]
