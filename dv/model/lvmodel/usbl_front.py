@@ -1,0 +1,321 @@
+# Levee-USBL front end, association and unwrap, bit for bit
+
+import copy
+import math
+
+import numpy as np
+
+from . import assoc, cases, frontend, timeline, usbl_source
+
+# CORDIC
+CORDIC_STAGES = 16
+ANGLE_BITS = 20
+TURN_BITS = 16
+ACC_BITS = 35
+CORDIC_KEEP = 24
+
+# Unwrap
+FINE_BITS = 32
+FINE_FRAC = 20
+MARGIN_LIMIT_DEFAULT = 0x4000
+MIN_ARRIVALS = 3
+
+
+def cordic_table():
+    return [int(round(math.atan(2.0 ** -i) / (2.0 * math.pi) * 2 ** ANGLE_BITS)) for i in range(CORDIC_STAGES)]
+
+
+def bit_length(values):
+    # Exact for the 34-bit magnitudes here, because float64 holds them exactly
+    _, exponent = np.frexp(values.astype(np.float64))
+    return np.where(values > 0, exponent, 0).astype(np.int64)
+
+
+def cordic_phase(ci, cq):
+    """Phase of every correlation sample in turns * 2**16, as lv_cordic gives it."""
+    i = np.asarray(ci, dtype=np.int64)
+    q = np.asarray(cq, dtype=np.int64)
+    zero = (i == 0) & (q == 0)
+
+    # Normalize so the larger magnitude fills the top of 35 bits, then keep 24 bits
+    magnitude = (i ^ (i >> 63)) | (q ^ (q >> 63))
+    shift = ACC_BITS - 1 - bit_length(magnitude)
+    x = (i << shift) >> (ACC_BITS - CORDIC_KEEP)
+    y = (q << shift) >> (ACC_BITS - CORDIC_KEEP)
+
+    # Turn the left half-plane by half a turn
+    z = np.full(i.shape, 8, dtype=np.int64)
+    left = x < 0
+    x = np.where(left, -x, x)
+    y = np.where(left, -y, y)
+    z = np.where(left, z + (1 << (ANGLE_BITS - 1)), z)
+
+    # Rotate towards the +I axis
+    for stage, angle in enumerate(cordic_table()):
+        up = y >= 0
+        x, y, z = (np.where(up, x + (y >> stage), x - (y >> stage)),
+                   np.where(up, y - (x >> stage), y + (x >> stage)),
+                   np.where(up, z + angle, z - angle) & ((1 << ANGLE_BITS) - 1))
+    return np.where(zero, 0, z >> (ANGLE_BITS - TURN_BITS))
+
+
+def wrap(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def unwrap(job, mask, trim, nco_fword, cable, margin_limit, channels=usbl_source.ELEMENTS):
+    """Fine differences F (signed Q12.20 cycles) and MARGIN of one job, from its bank's mask and trims."""
+    reference = job["ref_ch"]
+    psi = []
+    coarse = []
+    for ch in range(channels):
+        cable_term = ((cable[ch] * nco_fword + (1 << 23)) >> 24) % (1 << ANGLE_BITS)
+        psi.append((job["phase"][ch] * 16 + cable_term + trim[ch] * 16) % (1 << ANGLE_BITS))
+        coarse.append(wrap((job["dt"][ch] * nco_fword + (1 << 23)) >> 24, FINE_BITS))
+
+    taking = job["mask"] & mask
+    fine = [0] * channels
+    error = [0] * channels
+    margin = False
+    for ch in range(channels):
+        if not (taking >> ch) & 1 or ch == reference:
+            continue
+        measured = (psi[reference] - psi[ch]) % (1 << ANGLE_BITS)
+        error[ch] = wrap(measured - coarse[ch], ANGLE_BITS)
+        fine[ch] = wrap(coarse[ch] + error[ch], FINE_BITS)
+        if abs(error[ch]) > margin_limit * 16:
+            margin = True
+    return {
+        "arrival_mask": job["mask"],
+        "arrival_count": job["count"],
+        "mask": taking,
+        "count": bin(taking).count("1"),
+        "fine": fine,
+        "error": error,
+        "coarse": coarse,
+        "psi": psi,
+        "margin": margin,
+    }
+
+
+def fine_cycles(value):
+    return value / float(1 << FINE_FRAC)
+
+
+# Geometry banks
+
+def bank_registers(entry):
+    """The shadowed registers of a commit, from scene-style keys in metres, m/s and turns."""
+    elements = [[float(v) for v in e] for e in entry["elements"]]
+    elements += [[0.0, 0.0, 0.0]] * (usbl_source.ELEMENTS - len(elements))
+    array = entry.get("array", {})
+    mask = int(array.get("mask", (1 << len(entry["elements"])) - 1))
+    trims = [float(v) for v in entry.get("phase_trim", [])]
+    trims += [0.0] * (usbl_source.ELEMENTS - len(trims))
+    aperture = float(entry.get("aperture", usbl_source.aperture_of(elements, mask)))
+    return {
+        "elements": [[usbl_source.quantize_element(v) for v in e] for e in elements],
+        "sound_speed": int(round(float(entry["sound_speed"]) * 65536)),
+        "aperture": int(round(aperture * 65536)),
+        "mask": mask,
+        "planar": bool(array.get("planar", False)),
+        "below": bool(array.get("below", False)),
+        "trim": [usbl_source.quantize_trim(v) for v in trims],
+    }
+
+
+class UsblBank(assoc.Bank):
+    def __init__(self, number, registers):
+        super().__init__(number, registers["elements"], registers["aperture"], registers["sound_speed"])
+        self.registers = registers
+        self.mask = registers["mask"]
+        self.planar = registers["planar"]
+        self.below = registers["below"]
+        self.trim = registers["trim"]
+        self.phase_window = assoc.phase_window(self.window)
+
+
+# Timeline of the phase build
+
+class PhaseFrontEnd(timeline.TimelineFrontEnd):
+    def __init__(self, indices, samples, config, positions, starts):
+        super().__init__(indices, samples, config, positions, starts)
+        self.phase = cordic_phase(self.corr.ci, self.corr.cq)
+
+    def timeline_messages(self, epochs, enables):
+        # The Levee-TDOA timeline loop with each sample's phase handed to its detector
+        config = self.config
+        ingest = self.ingest
+        out = []
+        run_start_lo = None
+        for local in range(self.ddc.frames):
+            ch = int(self.ddc.channel[local])
+            run_len = ingest.run_len[local]
+            index = ingest.index[local]
+            position = self.positions[ingest.source[local]]
+            if run_len == 0:
+                run_start_lo = ingest.gap_lo[local]
+            for code in range(config.codes):
+                detector = self.detectors[code][ch]
+                if not (enables[local] >> code) & 1:
+                    if detector.epoch is not None or detector.updates:
+                        detector.reset(None)
+                    continue
+                if detector.epoch != epochs[local]:
+                    detector.reset(epochs[local])
+                ci = int(self.corr.ci[code, local])
+                cq = int(self.corr.cq[code, local])
+                value = frontend.cell_value(ci * ci + cq * cq)
+                energy = int(self.corr.energy[code, local])
+                arrival = detector.update(value, energy, self.corr_tag(local, code), run_len, config,
+                                          int(self.phase[code, local]))
+                if arrival is not None:
+                    arrival["kind"] = "arrival"
+                    arrival["position"] = position
+                    out.append(arrival)
+            held = run_len < 8
+            out.append({
+                "kind": "marker",
+                "ch": ch,
+                "position": position,
+                "disc": run_len == 0,
+                "gap_lo": ingest.gap_lo[local] * frontend.FRAC % frontend.TAG_MOD,
+                "gap_hi": index * frontend.FRAC % frontend.TAG_MOD,
+                "time": (run_start_lo if held else index) * frontend.FRAC % frontend.TAG_MOD,
+                "epoch": epochs[local],
+            })
+        return out
+
+
+class PhaseAssociation(timeline.TimelineAssociation):
+    phase_build = True
+    min_arrivals = MIN_ARRIVALS
+
+    def apply(self, event):
+        if "commit" not in event:
+            super().apply(event)
+            return
+
+        # Fill the bank that is not current, or wait while an open window holds it
+        position = event["frame"]
+        target = 1 - self.bank.number
+        event["_pending"] = self.bank_in_use(target, position)
+        bank = UsblBank(target, bank_registers(event["commit"]))
+        event["_bank"] = bank
+        if any(window.bank.number == target for window in self.windows.values()):
+            bank.event = event
+            self.waiting = bank
+            self.freed_at = None
+        else:
+            self.bank = bank
+
+
+class PhaseTimeline(timeline.Timeline):
+    def run_segment(self, segment, indices, samples, first_bank):
+        accepted, epochs, starts, enables, stopped = self.schedule(segment)
+        segment.stopped = stopped
+        config = copy.copy(self.config)
+        sub_indices = [indices[p] for p in accepted]
+        sub_samples = samples[accepted] if accepted else np.zeros((0, config.channels), dtype=np.int64)
+        front = PhaseFrontEnd(sub_indices, sub_samples, config, accepted, starts)
+        messages = front.timeline_messages(epochs, enables)
+        segment.front = front
+        segment.messages = messages
+
+        # Associate with the changes placed between frames
+        association = PhaseAssociation(config, first_bank, self)
+        association.run = True
+        association.config.epoch = 1
+        pending = sorted(((event["frame"], event) for event in segment.events
+                          if any(key in event for key in ("run", "code_en", "commit"))), key=lambda item: item[0])
+        for message in messages:
+            while pending and message["position"] >= pending[0][0] - timeline.IN_FLIGHT:
+                association.apply(pending.pop(0)[1])
+            if message["kind"] == "arrival":
+                association.on_arrival(message)
+            else:
+                association.on_marker(message)
+        while pending:
+            association.apply(pending.pop(0)[1])
+        segment.association = association
+        segment.jobs = association.jobs
+        segment.open_at_end = len(association.windows)
+        self.check_unsure(segment, association)
+        return association
+
+
+def unwrap_job(job, config):
+    bank = job["geometry"]
+    out = dict(job)
+    out.update(unwrap(job, bank.mask, bank.trim, config.nco_fword, config.cable,
+                      getattr(config, "margin_limit", MARGIN_LIMIT_DEFAULT), config.channels))
+    return out
+
+
+def run_jobs(indices, samples, config, first_bank, events=(), frames=None):
+    """Jobs after the unwrap, in close order over every reset segment, and the timeline that made them.
+
+    config is a frontend.Config with an optional margin_limit, first_bank a UsblBank (bank 1, the one the
+    first COMMIT fills), events the Levee-TDOA timeline events, with commits given in scene keys.
+    """
+    frames = len(indices) if frames is None else int(frames)
+    line = PhaseTimeline({"events": list(events)}, None, config, frames)
+    jobs = []
+    for segment in line.segments:
+        line.run_segment(segment, indices, samples, first_bank)
+        for job in segment.jobs:
+            job["segment"] = segment.number
+            jobs.append(unwrap_job(job, config))
+    return jobs, line
+
+
+def model_config(definition, scene):
+    config = cases.make_config(definition, scene)
+    config.margin_limit = int(definition.get("registers", {}).get("margin_limit", MARGIN_LIMIT_DEFAULT))
+    return config
+
+
+def model_case(definition):
+    """Synthesize a scene definition and run it through the phase build to unwrapped jobs."""
+    scene = usbl_source.Scene(definition)
+    config = model_config(definition, scene)
+    bank = UsblBank(cases.FIRST_BANK, scene.bank())
+    fixed_frames = definition.get("frames")
+    if fixed_frames is None:
+        view = copy.copy(bank)
+        view.window = bank.phase_window
+        scene.frame_count = cases.provisional_frames(scene, config, view)
+    else:
+        scene.frame_count = int(fixed_frames)
+    print(f"synthesizing {scene.frame_count} frames, {len(scene.pings)} pings", flush=True)
+    indices, samples = scene.synthesize()
+    print("running the phase-build front end", flush=True)
+    jobs, line = run_jobs(indices, samples, config, bank, definition.get("events", []), scene.frame_count)
+
+    # Trim the tail as the Levee-TDOA case writer does
+    frames = scene.frame_count
+    last_close = max((job["position"] for job in jobs), default=0)
+    if fixed_frames is None:
+        frames = min(frames, last_close + cases.TAIL_FRAMES)
+        if line.segments[-1].open_at_end:
+            raise ValueError(f"{line.segments[-1].open_at_end} windows are still open at the end of the frames")
+    elif jobs and last_close > frames - cases.CLOSE_MARGIN_FRAMES and not jobs[-1]["aborted"]:
+        raise ValueError(f"the last window closes at frame {last_close}, too near the end")
+    for text in line.problems:
+        print(f"case problem: {text}", flush=True)
+    if line.problems:
+        raise ValueError(f"{len(line.problems)} problems in the case timeline")
+    for number, job in enumerate(jobs):
+        print(f"  job {number} code {job['code']} bank {job['bank']} closed at frame {job['position']}: "
+              f"mask {job['mask']:02x} ref {job['ref_ch']} margin {int(job['margin'])}", flush=True)
+    return {
+        "scene": scene,
+        "config": config,
+        "bank": bank,
+        "indices": indices[:frames],
+        "samples": samples[:frames],
+        "timeline": line,
+        "jobs": jobs,
+        "frames": frames,
+    }
