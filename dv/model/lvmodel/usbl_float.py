@@ -1,0 +1,183 @@
+# Float64 Levee-USBL reference
+
+import math
+
+import numpy as np
+
+from . import float_frontend, signal, usbl_source
+
+MATCH_LIMIT_SAMPLES = float_frontend.MATCH_LIMIT_US * 1e-6 * signal.SAMPLE_RATE
+
+
+def wrap_half(value):
+    return (np.asarray(value, dtype=float) + 0.5) % 1.0 - 0.5
+
+
+def nco_rate(config):
+    return config.nco_fword / 2.0 ** 32
+
+
+def front_arrivals(indices, samples, config, base_index):
+    """Arrivals of the float64 front end, each with its time in samples and its phase in turns."""
+    front = float_frontend.FloatFrontEnd(indices, samples, config, base_index, phase=True)
+    return front.arrivals()
+
+
+def ping_arrivals(arrivals, truth, channels):
+    # Take, for every ping and element, the arrival of its code nearest the truth
+    table = [[None] * channels for _ in truth]
+    for arrival in arrivals:
+        best = None
+        for number, ping in enumerate(truth):
+            if ping["code"] != arrival["code"]:
+                continue
+            error = arrival["time"] - ping["arrival"][arrival["ch"]]
+            if abs(error) <= MATCH_LIMIT_SAMPLES and (best is None or abs(error) < abs(best[1])):
+                best = (number, error)
+        if best is None:
+            continue
+        slot = table[best[0]]
+        previous = slot[arrival["ch"]]
+        if previous is None or abs(best[1]) < abs(previous["time"] - truth[best[0]]["arrival"][arrival["ch"]]):
+            slot[arrival["ch"]] = arrival
+    return table
+
+
+def unwrap(times, phases, mask, trim_turns, cable_samples, rate):
+    """Float64 unwrap of one ping: reference, participating mask and F_i in cycles.
+
+    times and phases hold None for elements without an arrival. The reference is the earliest arrival,
+    also outside the mask, and takes part only when its own bit is set.
+    """
+    heard = [ch for ch, time in enumerate(times) if time is not None]
+    if not heard:
+        return None
+    reference = min(heard, key=lambda ch: (times[ch], ch))
+    psi = {ch: phases[ch] + cable_samples[ch] * rate + trim_turns[ch] for ch in heard}
+    taking = 0
+    fine = [0.0] * len(times)
+    error = [0.0] * len(times)
+    for ch in heard:
+        if not (mask >> ch) & 1:
+            continue
+        taking |= 1 << ch
+        if ch == reference:
+            continue
+        coarse = (times[ch] - times[reference]) * rate
+        error[ch] = float(wrap_half((psi[reference] - psi[ch]) - coarse))
+        fine[ch] = coarse + error[ch]
+    return {"ref_ch": reference, "mask": taking, "count": bin(taking).count("1"), "fine": fine, "error": error}
+
+
+def solve(fine, mask, elements, speed, rate, planar=False, below=False):
+    """Centred least-squares direction from F_i in cycles over the elements in mask."""
+    chosen = [ch for ch in range(len(fine)) if (mask >> ch) & 1]
+    wavelength = speed / (rate * signal.SAMPLE_RATE)
+    b = np.asarray([elements[ch] for ch in chosen], dtype=float)
+    r = wavelength * np.asarray([fine[ch] for ch in chosen], dtype=float)
+    out = {"u": [math.nan] * 3, "norm": math.nan, "rho": math.nan, "clamped": False, "singular": False}
+    if len(chosen) < (3 if planar else 4):
+        out["singular"] = True
+        return out
+    db = b - b.mean(axis=0)
+    dr = r - r.mean()
+
+    # Solve N u = -g, in the plane for a planar array
+    if planar:
+        normal = db[:, :2].T @ db[:, :2]
+        g = db[:, :2].T @ dr
+        if np.linalg.cond(normal) > 1e12:
+            out["singular"] = True
+            return out
+        xy = np.linalg.solve(normal, -g)
+        radicand = 1.0 - float(xy @ xy)
+        out["clamped"] = radicand < 0.0
+        z = math.sqrt(max(radicand, 0.0))
+        u = np.array([xy[0], xy[1], -z if below else z])
+        out["norm"] = 1.0
+    else:
+        normal = db.T @ db
+        g = db.T @ dr
+        if np.linalg.cond(normal) > 1e12:
+            out["singular"] = True
+            return out
+        v = np.linalg.solve(normal, -g)
+        out["norm"] = float(np.linalg.norm(v))
+        u = v / out["norm"]
+
+    # Residual against the fitted plane wave, in cycles
+    residual = (dr + db @ u) / wavelength
+    out["u"] = [float(value) for value in u]
+    out["rho"] = float(math.sqrt(np.mean(residual ** 2)))
+    return out
+
+
+def angle_deg(u, v):
+    u = np.asarray(u, dtype=float)
+    v = np.asarray(v, dtype=float)
+    if not (np.all(np.isfinite(u)) and np.all(np.isfinite(v))):
+        return math.nan
+    cosine = float(np.dot(u, v) / (np.linalg.norm(u) * np.linalg.norm(v)))
+    return math.degrees(math.acos(max(-1.0, min(1.0, cosine))))
+
+
+def slips(fine, exact, mask, reference=None):
+    """Elements in mask whose F lies nearer another integer than the truth, against the same reference."""
+    count = 0
+    for ch in range(len(fine)):
+        if (mask >> ch) & 1 and ch != reference and abs(fine[ch] - exact[ch]) >= 0.5:
+            count += 1
+    return count
+
+
+def ping_reference(entries, truth_entry, scene, config, bank):
+    # Unwrap and solve one ping from its float64 arrivals, and judge it against the truth
+    times = [None if entry is None else entry["time"] for entry in entries]
+    phases = [None if entry is None else entry["phase"] for entry in entries]
+    rate = nco_rate(config)
+    trims = [value / usbl_source.TRIM_SCALE for value in bank["trim"]]
+    cables = [value / signal.CABLE_SCALE for value in config.cable]
+    result = unwrap(times, phases, bank["mask"], trims, cables, rate)
+    if result is None:
+        return None
+    elements = [[value / usbl_source.ELEM_SCALE for value in entry] for entry in bank["elements"]]
+    speed = bank["sound_speed"] / 65536.0
+    result.update(solve(result["fine"], result["mask"], elements, speed, rate, bank["planar"], bank["below"]))
+    exact = usbl_source.true_fine(truth_entry, result["ref_ch"], scene.carrier_hz)
+    result["exact_fine"] = exact
+    result["true_u"] = truth_entry["direction"]
+    result["slips"] = slips(result["fine"], exact, result["mask"], result["ref_ch"])
+    result["fine_error"] = [result["fine"][ch] - exact[ch] if (result["mask"] >> ch) & 1 else 0.0
+                            for ch in range(len(exact))]
+    result["direction_error_deg"] = angle_deg(result["u"], truth_entry["direction"])
+    return result
+
+
+def reference(result, bank=None):
+    """Float64 unwrap and direction of every ping of a usbl_front.model_case result, with its truth."""
+    scene = result["scene"]
+    config = result["config"]
+    bank = bank or scene.bank()
+    truth = scene.truth()
+    print("running the float64 phase front end", flush=True)
+    arrivals = [a for a in front_arrivals(result["indices"], result["samples"], config, scene.start_index)
+                if a["position"] < result["frames"]]
+    table = ping_arrivals(arrivals, truth, scene.channels)
+    return [ping_reference(entries, entry, scene, config, bank) for entries, entry in zip(table, truth)]
+
+
+def rms(values):
+    values = [value for value in values if value is not None]
+    if not values or any(not math.isfinite(value) for value in values):
+        return math.nan
+    return math.sqrt(sum(value * value for value in values) / len(values))
+
+
+def summary(pings):
+    """rms direction error (degrees), slipped elements and elements judged, over the pings."""
+    solved = [ping for ping in pings if ping is not None]
+    errors = [ping["direction_error_deg"] for ping in solved]
+    slipped = sum(ping["slips"] for ping in solved)
+    judged = sum(max(0, ping["count"] - ((ping["mask"] >> ping["ref_ch"]) & 1)) for ping in solved)
+    return {"rms_direction_deg": rms(errors), "slips": slipped, "elements": judged,
+            "missing": len(pings) - len(solved)}
