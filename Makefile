@@ -263,3 +263,9 @@ netlist-test: $(NETLIST_GATES)
 netlist-reset: $(NETLIST_GATES)
 	@echo "netlist-reset: four-state run of the netlist from unknown state"
 	$(NETLIST_RESET_CMD)
+
+# Levee-USBL limits study
+.PHONY: usbl-limits-study
+usbl-limits-study:
+	@mkdir -p $(BUILD)
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.usbl_limits --jobs 4 --out $(BUILD)/usbl_limits.json

@@ -102,6 +102,7 @@ def solve(fine, mask, elements, speed, rate, planar=False, below=False):
             out["singular"] = True
             return out
         v = np.linalg.solve(normal, -g)
+        out["v"] = [float(value) for value in v]
         out["norm"] = float(np.linalg.norm(v))
         u = v / out["norm"]
 
