@@ -253,6 +253,18 @@ def unwrap_job(job, config):
     return out
 
 
+JOB_KEYS = ("code", "bank", "t_ref", "ref_ch", "mask", "count", "arrival_mask", "arrival_count", "dt", "phase",
+            "fine", "margin", "gap", "aborted", "duplicate", "few", "overflow", "position", "segment")
+
+
+def job_entry(job):
+    """A job after the unwrap as plain values, with the registers of its bank, for a JSON trace."""
+    entry = {key: job[key] for key in JOB_KEYS}
+    entry["margin"] = bool(entry["margin"])
+    entry["registers"] = job["geometry"].registers
+    return entry
+
+
 def run_jobs(indices, samples, config, first_bank, events=(), frames=None):
     """Jobs after the unwrap, in close order over every reset segment, and the timeline that made them.
 
