@@ -46,26 +46,31 @@ apex          3D      (+-50, +-50, 0), (0, 0, 40)                               
 Radial speed
 ~~~~~~~~~~~~
 
-A source that closes or opens at v m/s shifts the carrier by ``f_c * v / c``.
-The baseband then turns across the code and between the sample instants of
-different elements, which are up to one baseband sample apart, so each
-element's peak phase takes a different share of the turn. The direction error
-hardly depends on the carrier, because F and the wavelength scale together.
-It grows faster than the speed. At 4 m/s the carrier of a 63-chip ping at 25
-or 32 kHz turns by more than half a cycle over the code, and the ping is not
-detected at all.
+A source that closes or opens at v m/s shifts the carrier by ``f_c * v / c``
+and stretches the code by ``v / c``. The baseband then turns across the code
+and between the sample instants of different elements, which are up to one
+baseband sample apart, so each element's peak phase takes a different share
+of the turn. The direction error hardly depends on the carrier, because F and
+the wavelength scale together. It grows faster than the speed and goes with
+the product of the speed and the ping's duration, so a 255-chip ping reaches
+at 0.5 m/s the error of a 63-chip ping at 2 m/s. Pings whose carrier turned by
+0.7 cycle over the code were not detected at all, and pings that turned by 0.5
+cycle were.
 
-=========  ===============  ==========================================
-speed      direction error  F error (cycles) at 18, 25 and 32 kHz
-=========  ===============  ==========================================
-0.5 m/s    0.010 degree     0.00022, 0.00031, 0.00040
-1 m/s      0.036 degree     0.00066, 0.00092, 0.0012
-2 m/s      0.11 degree      0.0016, 0.0023, 0.0032
-4 m/s      0.61 degree      0.0094 at 18 kHz, pings at 25 and 32 kHz lost
-=========  ===============  ==========================================
+=======  =========  =================  =============================================
+chips    speed      direction (deg)    F error (cycle) at 18, 25 and 32 kHz
+=======  =========  =================  =============================================
+63       0.5 m/s    0.010              0.00022, 0.00031, 0.00040
+63       1 m/s      0.036              0.00066, 0.00092, 0.0012
+63       2 m/s      0.11               0.0016, 0.0023, 0.0032
+63       4 m/s      0.61               0.0094 at 18 kHz, pings at 25 and 32 kHz lost
+255      0.25 m/s   0.029              0.00060 at 25 kHz
+255      0.5 m/s    0.096              0.0025 at 25 kHz
+255      1 m/s      lost               pings at 25 kHz lost
+=======  =========  =================  =============================================
 
-The figures are the worst over both signs of the speed, both study arrays and
-the six directions.
+The figures are the worst over both signs of the speed and the six directions,
+on both study arrays for 63 chips and on the study 3D array for 255 chips.
 
 Paths that reach the direct peak
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

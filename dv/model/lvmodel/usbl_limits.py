@@ -116,8 +116,14 @@ def doppler_tasks():
             for speed in (-4.0, -2.0, -1.0, -0.5, 0.5, 1.0, 2.0, 4.0):
                 pings = ping_list(63, len(DIRECTIONS), radial_speed=speed,
                                   each=[{"direction": usbl_source.direction(*angles)} for angles in DIRECTIONS])
-                tasks.append((("doppler", mode, carrier, speed),
+                tasks.append((("doppler", mode, carrier, speed, 63),
                               definition(elements, carrier, pings, planar=mode == "planar")))
+
+    # Longer codes turn further over the ping
+    for speed in (-1.0, -0.5, -0.25, 0.25, 0.5, 1.0):
+        pings = ping_list(255, len(DIRECTIONS), radial_speed=speed,
+                          each=[{"direction": usbl_source.direction(*angles)} for angles in DIRECTIONS])
+        tasks.append((("doppler", "3D", 25000.0, speed, 255), definition(ARRAY_3D, 25000.0, pings, chips=255)))
     return tasks
 
 
@@ -126,17 +132,17 @@ def doppler_figures(results):
     for key, outcome in results:
         if key[0] != "doppler":
             continue
-        _, mode, carrier, speed = key
+        _, mode, carrier, speed, chips = key
         pings = [ping for ping in outcome["pings"] if ping]
-        row = rows.setdefault((mode, carrier, abs(speed)), {
-            "mode": mode, "carrier_hz": carrier, "speed_mps": abs(speed), "direction_deg": 0.0,
+        row = rows.setdefault((chips, mode, carrier, abs(speed)), {
+            "chips": chips, "mode": mode, "carrier_hz": carrier, "speed_mps": abs(speed), "direction_deg": 0.0,
             "fine_cycles": 0.0, "slips": 0, "lost": 0, "arrivals": 0})
         row["direction_deg"] = max(row["direction_deg"], worst([ping["direction_error_deg"] for ping in pings]))
         row["fine_cycles"] = max(row["fine_cycles"], worst([v for ping in pings for v in fine_errors(ping)]))
         row["slips"] += sum(ping["slips"] for ping in pings)
         row["lost"] += outcome["lost"]
         row["arrivals"] += outcome["arrivals"]
-    return sorted(rows.values(), key=lambda row: (row["mode"], row["carrier_hz"], row["speed_mps"]))
+    return sorted(rows.values(), key=lambda row: (row["chips"], row["mode"], row["carrier_hz"], row["speed_mps"]))
 
 
 # Code sidelobe on the direct peak
@@ -353,7 +359,7 @@ def main(argv=None):
         "slip": slip_figures(),
     }
     table("Radial speed, worst over six directions and both signs", figures["doppler"],
-          ["mode", "carrier_hz", "speed_mps", "direction_deg", "fine_cycles", "slips", "lost", "arrivals"])
+          ["chips", "mode", "carrier_hz", "speed_mps", "direction_deg", "fine_cycles", "slips", "lost", "arrivals"])
     table("Code sidelobe on the direct peak, 63 chips, twelve echo phases", figures["sidelobe"],
           ["sidelobe", "lag_chips", "echo_gain_db", "bend_turns", "bound_turns"])
     table("Echo 10 dB stronger, 8 ms later, worst over six echo phases and two directions", figures["echo"],
