@@ -4,7 +4,7 @@ import math
 
 import numpy as np
 
-from . import float_frontend, signal, usbl_source
+from . import float_frontend, frontend, signal, usbl_source
 
 MATCH_LIMIT_SAMPLES = float_frontend.MATCH_LIMIT_US * 1e-6 * signal.SAMPLE_RATE
 
@@ -17,29 +17,41 @@ def nco_rate(config):
     return config.nco_fword / 2.0 ** 32
 
 
+class RelativeFrontEnd(float_frontend.FloatFrontEnd):
+    def corr_time(self, position, ch, code):
+        # Count from base_index, because float64 rounds absolute times near 2**48 to 1/16 sample
+        whole = frontend.signed(self.ingest.index[position] - self.base_index, 48)
+        delay = self.config.cable[ch] / frontend.FRAC + frontend.DDC_DELAY + 32 * self.config.code_len[code] - 4
+        return whole - delay
+
+
 def front_arrivals(indices, samples, config, base_index):
-    """Arrivals of the float64 front end, each with its time in samples and its phase in turns."""
-    front = float_frontend.FloatFrontEnd(indices, samples, config, base_index, phase=True)
+    """Arrivals of the float64 front end, each with its time in samples from base_index and its phase in turns."""
+    front = RelativeFrontEnd(indices, samples, config, base_index, phase=True)
     return front.arrivals()
 
 
 def ping_arrivals(arrivals, truth, channels):
-    # Take, for every ping and element, the arrival of its code nearest the truth
+    # Take, for every ping and element, the arrival of its code nearest the direct path or the echo
     table = [[None] * channels for _ in truth]
     for arrival in arrivals:
+        ch = arrival["ch"]
         best = None
         for number, ping in enumerate(truth):
             if ping["code"] != arrival["code"]:
                 continue
-            error = arrival["time"] - ping["arrival"][arrival["ch"]]
-            if abs(error) <= MATCH_LIMIT_SAMPLES and (best is None or abs(error) < abs(best[1])):
-                best = (number, error)
+            for path in ("from_start", "echo_from_start"):
+                if path not in ping:
+                    continue
+                error = arrival["time"] - ping[path][ch]
+                if abs(error) <= MATCH_LIMIT_SAMPLES and (best is None or abs(error) < abs(best[1])):
+                    best = (number, error, path)
         if best is None:
             continue
-        slot = table[best[0]]
-        previous = slot[arrival["ch"]]
-        if previous is None or abs(best[1]) < abs(previous["time"] - truth[best[0]]["arrival"][arrival["ch"]]):
-            slot[arrival["ch"]] = arrival
+        number, error, path = best
+        previous = table[number][ch]
+        if previous is None or abs(error) < abs(previous["error"]):
+            table[number][ch] = dict(arrival, error=error, path="direct" if path == "from_start" else "echo")
     return table
 
 
@@ -144,13 +156,21 @@ def ping_reference(entries, truth_entry, scene, config, bank):
     elements = [[value / usbl_source.ELEM_SCALE for value in entry] for entry in bank["elements"]]
     speed = bank["sound_speed"] / 65536.0
     result.update(solve(result["fine"], result["mask"], elements, speed, rate, bank["planar"], bank["below"]))
-    exact = usbl_source.true_fine(truth_entry, result["ref_ch"], scene.carrier_hz)
+
+    # Judge against the echo's own path when every element took the echo
+    paths = {entries[ch]["path"] for ch in range(len(entries)) if (result["mask"] >> ch) & 1}
+    result["path"] = paths.pop() if len(paths) == 1 else "mixed"
+    if result["path"] == "echo":
+        exact = usbl_source.true_fine(truth_entry, result["ref_ch"], scene.carrier_hz, "echo_tau")
+        result["true_u"] = truth_entry["echo_direction"]
+    else:
+        exact = usbl_source.true_fine(truth_entry, result["ref_ch"], scene.carrier_hz)
+        result["true_u"] = truth_entry["direction"]
     result["exact_fine"] = exact
-    result["true_u"] = truth_entry["direction"]
     result["slips"] = slips(result["fine"], exact, result["mask"], result["ref_ch"])
     result["fine_error"] = [result["fine"][ch] - exact[ch] if (result["mask"] >> ch) & 1 else 0.0
                             for ch in range(len(exact))]
-    result["direction_error_deg"] = angle_deg(result["u"], truth_entry["direction"])
+    result["direction_error_deg"] = angle_deg(result["u"], result["true_u"])
     return result
 
 

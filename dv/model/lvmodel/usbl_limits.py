@@ -76,11 +76,15 @@ def float_case(entry):
     truth = scene.truth()
     arrivals = usbl_float.front_arrivals(indices, samples, config, scene.start_index)
     table = usbl_float.ping_arrivals(arrivals, truth, scene.channels)
+
+    # Count an element that took the echo as lost, so every figure is of the direct path
+    table = [[None if entry is None or entry["path"] != "direct" else entry for entry in row] for row in table]
     pings = [usbl_float.ping_reference(entries, ping, scene, config, scene.bank())
              for entries, ping in zip(table, truth)]
 
     # Phase error of every element against the carrier phase of its own arrival
     rate = usbl_float.nco_rate(config)
+    start_turn = (config.nco_fword * scene.start_index % (1 << 32)) / 2.0 ** 32
     phase_errors = []
     lost = 0
     for entries, ping, source in zip(table, truth, scene.pings):
@@ -91,7 +95,7 @@ def float_case(entry):
             if arrival is None:
                 lost += 1
                 continue
-            expected = source.phase / (2.0 * math.pi) - rate * (ping["tau"][ch] + scene.cable_samples(ch))
+            expected = source.phase / (2.0 * math.pi) - start_turn - rate * (ping["tau"][ch] + scene.cable_samples(ch))
             row.append(float(usbl_float.wrap_half(arrival["phase"] - expected)))
         phase_errors.append(row)
     return {"pings": pings, "phase_errors": phase_errors, "lost": lost,

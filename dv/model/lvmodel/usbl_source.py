@@ -10,6 +10,7 @@ ELEMENTS = 8
 ELEM_SCALE = 1 << 24
 TRIM_SCALE = 1 << 16
 ELEM_LIMIT_M = 1.0
+DECIMATION = 8
 
 
 def quantize_element(metres):
@@ -87,8 +88,13 @@ class Scene(signal.Scene):
         self.true_speed = float(definition.get("true_sound_speed", self.sound_speed))
         self.silent = {int(ch) for ch in definition.get("silent", [])}
 
+        # Keep times from an origin on the decimation grid, because float64 rounds absolute times
+        # near 2**48 to 1/16 sample
+        self.origin = self.start_index - self.start_index % DECIMATION
+
         # Give each ping its own path
         for ping, entry in zip(self.pings, definition["pings"]):
+            ping.offset = self.start_index % DECIMATION + float(entry["emit"])
             ping.direction = unit(entry.get("direction", definition.get("direction", [0.0, 0.0, 1.0])))
             source_range = entry.get("range", definition.get("range"))
             ping.range = None if source_range is None else float(source_range)
@@ -111,15 +117,51 @@ class Scene(signal.Scene):
             metres = np.linalg.norm(b - source[None, :], axis=1) - source_range
         return metres / self.true_speed * signal.SAMPLE_RATE
 
-    def arrivals(self, ping):
-        return ping.emit + self.path_samples(ping.direction, ping.range) + ping.channel_delay
+    def relative_arrivals(self, ping):
+        return ping.offset + self.path_samples(ping.direction, ping.range) + ping.channel_delay
 
-    def echo_arrivals(self, ping):
+    def arrivals(self, ping):
+        return self.origin + self.relative_arrivals(ping)
+
+    def echo_path(self, ping):
         echo = ping.echo
         unit_vector = unit(echo["direction"]) if "direction" in echo else ping.direction
         source_range = echo.get("range", ping.range if "direction" not in echo else None)
-        lag = float(echo["delay_ms"]) * 1e-3 * signal.SAMPLE_RATE
-        return ping.emit + lag + self.path_samples(unit_vector, source_range) + ping.channel_delay
+        return unit_vector, source_range
+
+    def relative_echo_arrivals(self, ping):
+        lag = float(ping.echo["delay_ms"]) * 1e-3 * signal.SAMPLE_RATE
+        return ping.offset + lag + self.path_samples(*self.echo_path(ping)) + ping.channel_delay
+
+    def align_fraction_sweep(self):
+        # As the Levee-TDOA sweep, on times from the origin
+        first = self.pings[0]
+        for ping in self.pings[1:]:
+            if (not np.allclose(ping.direction, first.direction) or ping.range != first.range
+                    or ping.radial_speed != first.radial_speed):
+                raise ValueError("a fraction sweep needs every ping on one path")
+        period = float(DECIMATION)
+        arrive = self.relative_arrivals(first) - first.offset
+        cables = []
+        for ch in range(self.channels):
+            base = self.cable_samples(ch)
+            want = ch + ch / 8.0 * period
+            offset = (want - (arrive[ch] + base)) % period
+            cables.append(signal.quantize_cable(base + offset) - self.digitizer_reg)
+        self.cable_reg = cables
+        for number, ping in enumerate(self.pings):
+            ping.offset = period * math.floor(ping.offset / period) + number / 64.0 * period
+            ping.emit = self.origin + ping.offset
+
+    def relative_times(self, indices):
+        # Exact sample times from the origin, unwrapped as Scene.time_of does
+        out = np.empty(len(indices), dtype=float)
+        for position, index in enumerate(indices):
+            delta = (index - self.start_index) % signal.INDEX_MODULUS
+            if delta >= signal.INDEX_MODULUS // 2:
+                delta -= signal.INDEX_MODULUS
+            out[position] = delta + self.start_index % DECIMATION
+        return out
 
     # Synthesis
 
@@ -138,10 +180,10 @@ class Scene(signal.Scene):
         if ch in self.silent:
             return out
         turn = self.trim_turn(ch)
-        delay = self.arrivals(ping)[ch] + self.cable_samples(ch)
+        delay = self.relative_arrivals(ping)[ch] + self.cable_samples(ch)
         out += self.ping_wave(ping, times, self.doppler_delay(ping, times, delay), ping.amplitude, turn)
         if ping.echo:
-            echo_delay = self.echo_arrivals(ping)[ch] + self.cable_samples(ch)
+            echo_delay = self.relative_echo_arrivals(ping)[ch] + self.cable_samples(ch)
             gain = ping.amplitude * 10.0 ** (float(ping.echo["gain_db"]) / 20.0)
             out += self.ping_wave(ping, times, self.doppler_delay(ping, times, echo_delay), gain,
                                   turn + signal.echo_phase(ping.echo))
@@ -158,7 +200,7 @@ class Scene(signal.Scene):
         # Mean power of each direct ping over its own span, as the float64 model measures SNR
         powers = []
         for ping in self.pings:
-            arrive = self.arrivals(ping)
+            arrive = self.relative_arrivals(ping)
             length = len(ping.chips) * signal.SAMPLES_PER_CHIP
             for ch in range(self.channels):
                 if ch in self.silent:
@@ -171,7 +213,7 @@ class Scene(signal.Scene):
 
     def synthesize(self, noise=True):
         indices = self.frame_indices()
-        times = self.time_of(indices)
+        times = self.relative_times(indices)
         wave = self.clean_wave(times)
         if noise and self.noise_rms > 0.0:
             wave += self.rng.normal(0.0, self.noise_rms, size=wave.shape)
@@ -197,22 +239,34 @@ class Scene(signal.Scene):
         return [ch for ch in range(self.channels) if ch not in self.silent]
 
     def truth(self):
-        # Add the true direction and fine differences against the earliest element that hears the ping
+        # Add the true direction and fine differences against the earliest element that hears the ping.
+        # Times from start_index are exact, while the Levee-TDOA arrival is rounded far from index 0.
         out = super().truth()
         carrier = self.carrier_hz / signal.SAMPLE_RATE
+        shift = self.start_index % DECIMATION
         for entry, ping in zip(out, self.pings):
-            arrive = self.arrivals(ping)
-            reference = min(self.heard(), key=lambda ch: arrive[ch])
+            tau = self.relative_arrivals(ping) - shift
+            reference = min(self.heard(), key=lambda ch: tau[ch])
             entry["direction"] = [float(v) for v in ping.direction]
             entry["range"] = ping.range
             entry["radial_speed"] = ping.radial_speed
             entry["ref_ch"] = reference
-            entry["tau"] = [float(v) for v in arrive]
-            entry["fine"] = [float(carrier * (arrive[ch] - arrive[reference])) for ch in range(self.channels)]
+            entry["tau"] = [float(v) for v in tau]
+            entry["from_start"] = [float(tau[ch] - self.register_offset[ch] / signal.CABLE_SCALE)
+                                   for ch in range(self.channels)]
+            entry["fine"] = [float(carrier * (tau[ch] - tau[reference])) for ch in range(self.channels)]
+            if ping.echo:
+                echo_tau = self.relative_echo_arrivals(ping) - shift
+                echo_reference = min(self.heard(), key=lambda ch: echo_tau[ch])
+                entry["echo_direction"] = [float(v) for v in self.echo_path(ping)[0]]
+                entry["echo_ref_ch"] = echo_reference
+                entry["echo_tau"] = [float(v) for v in echo_tau]
+                entry["echo_from_start"] = [float(echo_tau[ch] - self.register_offset[ch] / signal.CABLE_SCALE)
+                                            for ch in range(self.channels)]
         return out
 
 
-def true_fine(entry, reference, carrier_hz):
-    """Exact F_i = f_c (tau_i - tau_ref) in cycles, against any reference element."""
-    tau = entry["tau"]
+def true_fine(entry, reference, carrier_hz, path="tau"):
+    """Exact F_i = f_c (tau_i - tau_ref) in cycles, against any reference element (path "echo_tau" for an echo)."""
+    tau = entry[path]
     return [carrier_hz / signal.SAMPLE_RATE * (tau[ch] - tau[reference]) for ch in range(len(tau))]
