@@ -7,6 +7,9 @@ import numpy as np
 from . import float_frontend, frontend, signal, usbl_source
 
 MATCH_LIMIT_SAMPLES = float_frontend.MATCH_LIMIT_US * 1e-6 * signal.SAMPLE_RATE
+FLAT = 2.0 ** -19
+RESIDUAL_LIMIT = 0.125
+NORM_LIMIT = 0.05
 
 
 def wrap_half(value):
@@ -81,47 +84,49 @@ def unwrap(times, phases, mask, trim_turns, cable_samples, rate):
     return {"ref_ch": reference, "mask": taking, "count": bin(taking).count("1"), "fine": fine, "error": error}
 
 
-def solve(fine, mask, elements, speed, rate, planar=False, below=False):
+def solve(fine, mask, elements, speed, rate, planar=False, below=False, residual_limit=RESIDUAL_LIMIT,
+          norm_limit=NORM_LIMIT):
     """Centred least-squares direction from F_i in cycles over the elements in mask."""
     chosen = [ch for ch in range(len(fine)) if (mask >> ch) & 1]
     wavelength = speed / (rate * signal.SAMPLE_RATE)
-    b = np.asarray([elements[ch] for ch in chosen], dtype=float)
+    b = np.asarray([elements[ch] for ch in chosen], dtype=float).reshape(-1, 3)
+    if planar:
+        b[:, 2] = 0.0
     r = wavelength * np.asarray([fine[ch] for ch in chosen], dtype=float)
-    out = {"u": [math.nan] * 3, "norm": math.nan, "rho": math.nan, "clamped": False, "singular": False}
-    if len(chosen) < (3 if planar else 4):
+    out = {"u": [math.nan] * 3, "v": [math.nan] * 3, "norm": math.nan, "rho": math.nan, "clamped": False,
+           "singular": False, "few": len(chosen) < (3 if planar else 4), "residual": False}
+    if len(chosen) < 2:
         out["singular"] = True
         return out
     db = b - b.mean(axis=0)
     dr = r - r.mean()
 
-    # Solve N u = -g, in the plane for a planar array
+    # Judge flatness by the smallest eigenvalue against the trace, in the plane for a planar array
+    axes = 2 if planar else 3
+    normal = db[:, :axes].T @ db[:, :axes]
+    g = db[:, :axes].T @ dr
+    eigenvalues = np.linalg.eigvalsh(normal)
+    if eigenvalues[0] <= FLAT * float(np.trace(normal)):
+        out["singular"] = True
+        return out
+
+    # Solve N u = -g
+    x = np.linalg.solve(normal, -g)
     if planar:
-        normal = db[:, :2].T @ db[:, :2]
-        g = db[:, :2].T @ dr
-        if np.linalg.cond(normal) > 1e12:
-            out["singular"] = True
-            return out
-        xy = np.linalg.solve(normal, -g)
-        radicand = 1.0 - float(xy @ xy)
+        radicand = 1.0 - float(x @ x)
         out["clamped"] = radicand < 0.0
         z = math.sqrt(max(radicand, 0.0))
-        u = np.array([xy[0], xy[1], -z if below else z])
-        out["norm"] = 1.0
+        u = np.array([x[0], x[1], -z if below else z])
     else:
-        normal = db.T @ db
-        g = db.T @ dr
-        if np.linalg.cond(normal) > 1e12:
-            out["singular"] = True
-            return out
-        v = np.linalg.solve(normal, -g)
-        out["v"] = [float(value) for value in v]
-        out["norm"] = float(np.linalg.norm(v))
-        u = v / out["norm"]
+        out["v"] = [float(value) for value in x]
+        out["norm"] = float(np.linalg.norm(x))
+        u = x / out["norm"]
 
     # Residual against the fitted plane wave, in cycles
     residual = (dr + db @ u) / wavelength
     out["u"] = [float(value) for value in u]
     out["rho"] = float(math.sqrt(np.mean(residual ** 2)))
+    out["residual"] = out["rho"] > residual_limit or (not planar and abs(out["norm"] - 1.0) > norm_limit)
     return out
 
 
