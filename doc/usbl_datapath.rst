@@ -24,9 +24,10 @@ Limits
 
 The direction is exact only for one band-limited plane wave from a source
 that does not move. The cases below bend the measured phases, and the block
-corrects none of them. Every figure in this section comes from the float64
-model of the same algorithm on noise-free pings, so it bounds what the block
-can reach, and the block adds its own rounding to it. You can repeat the study
+corrects none of them. Except for the mixer's rounding, every figure in this
+section comes from the float64 model of the same algorithm on noise-free
+pings, so it bounds what the block can reach, and the block adds its own
+rounding to it. You can repeat the study
 with ``make usbl-limits-study``, which takes about two minutes on four cores
 and writes the figures to ``build/usbl_limits.json``.
 
@@ -42,6 +43,28 @@ study 3D      3D      (+-35, +-35, 0), (0, 0, 40), (0, 0, -40)                  
 study planar  planar  (+-35, +-35, 0), (0, 0, 0)                                  99 mm
 apex          3D      (+-50, +-50, 0), (0, 0, 40)                                 141 mm
 ============  ======  ==========================================================  ========
+
+Mixer phase table
+~~~~~~~~~~~~~~~~~
+
+The mixer looks its sine and cosine up by the top 10 bits of the NCO phase.
+When the carrier is 192 kHz divided by a small integer, the NCO phase repeats
+with a short period between the table's steps, the truncation does not average
+out over the filter, and each element's phase keeps a share of it that depends
+on its decimation phase. This is the block's own rounding, so the bit-exact
+model shows it and the float64 model does not. The study sends 16 noise-free
+pings at each carrier to the study 3D array, at fractional delays spread over
+the decimation period.
+
+=============  ==========  ===========================
+carrier (kHz)  NCO_FWORD   worst F error (cycle)
+=============  ==========  ===========================
+18             402653184   0.00002
+19.2           429496730   0.00019
+24             536870912   0.00002
+25             559240533   0.00002
+32             715827883   0.00038
+=============  ==========  ===========================
 
 Radial speed
 ~~~~~~~~~~~~
@@ -134,8 +157,10 @@ carrier phase at edge  phase (turn)  F (cycle)  direction (deg)
 90 degrees (zero)      0.0029        0.0049     0.37
 =====================  ============  =========  ===============
 
-No integer slipped. An F error of up to 0.005 cycle is the reason the
-Levee-USBL interface specification assumes band-limited pings.
+No integer slipped. F is the difference of two elements' phases, so it can
+reach twice the worst phase error (0.006 cycle) when two elements sit at
+opposite extremes. An F error of this size is the reason the Levee-USBL
+interface specification assumes band-limited pings.
 
 Near sources
 ~~~~~~~~~~~~

@@ -2,14 +2,16 @@
 
 import argparse
 import concurrent.futures
+import contextlib
 import copy
+import io
 import json
 import math
 import sys
 
 import numpy as np
 
-from . import cases, signal, usbl_float, usbl_front, usbl_source
+from . import cases, frontend, signal, usbl_float, usbl_front, usbl_source
 
 SPEED = 1500.0
 AMPLITUDE = 1 << 20
@@ -26,6 +28,7 @@ ARRAY_PLANAR = [[0.035, 0.035, 0.0], [-0.035, 0.035, 0.0], [-0.035, -0.035, 0.0]
                 [0.0, 0.0, 0.0]]
 ARRAY_APEX = [[0.05, 0.05, 0.0], [-0.05, 0.05, 0.0], [-0.05, -0.05, 0.0], [0.05, -0.05, 0.0], [0.0, 0.0, 0.04]]
 
+MIXER_CARRIERS = [18000.0, 19200.0, 24000.0, 25000.0, 32000.0]
 DIRECTIONS = [(0.0, 0.0), (20.0, 30.0), (40.0, 135.0), (60.0, 250.0), (60.0, 10.0), (50.0, 300.0)]
 
 
@@ -256,6 +259,30 @@ def switched_figures(results):
     return list(rows.values())
 
 
+# Rounding of the mixer, in the bit-exact model
+
+def mixer_task(carrier):
+    pings = ping_list(63, 16, each=[{"direction": usbl_source.direction(10.0 + 3.0 * k, 23.0 * k)}
+                                    for k in range(16)])
+    for number, entry in enumerate(pings):
+        entry["emit"] = 1000.0 + SPACING[63] * number + 8.0 * (4 * number + 1) / 64.0
+    entry = definition(ARRAY_3D, carrier, pings)
+    with contextlib.redirect_stdout(io.StringIO()):
+        result = usbl_front.model_case(entry)
+    truth = result["scene"].truth()
+    worst = 0.0
+    for job in result["jobs"]:
+        start = result["scene"].start_index
+        seen = frontend.signed((job["t_ref"] >> 12) - start, 48) + (job["t_ref"] & 0xFFF) / 4096.0
+        ping = min(truth, key=lambda item: abs(item["from_start"][job["ref_ch"]] - seen))
+        exact = usbl_source.true_fine(ping, job["ref_ch"], carrier)
+        for ch in range(len(exact)):
+            if (job["mask"] >> ch) & 1:
+                worst = max(worst, abs(usbl_front.fine_cycles(job["fine"][ch]) - exact[ch]))
+    return {"carrier_hz": carrier, "nco_fword": result["config"].nco_fword, "jobs": len(result["jobs"]),
+            "pings": len(truth), "fine_cycles": worst}
+
+
 # Near source, from exact delays
 
 def near_figures():
@@ -354,7 +381,12 @@ def main(argv=None):
             if number % 10 == 0 or number == len(tasks):
                 print(f"  {number} of {len(tasks)} scenes done", flush=True)
 
+    print("running the bit-exact model at five carriers", flush=True)
+    with concurrent.futures.ProcessPoolExecutor(max_workers=args.jobs) as pool:
+        mixer = list(pool.map(mixer_task, MIXER_CARRIERS))
+
     figures = {
+        "mixer": mixer,
         "doppler": doppler_figures(results),
         "sidelobe": sidelobe_figures(results),
         "echo": echo_figures(results),
@@ -362,6 +394,8 @@ def main(argv=None):
         "near": near_figures(),
         "slip": slip_figures(),
     }
+    table("Bit-exact F against the truth, noise-free, 16 pings", figures["mixer"],
+          ["carrier_hz", "nco_fword", "jobs", "pings", "fine_cycles"])
     table("Radial speed, worst over six directions and both signs", figures["doppler"],
           ["chips", "mode", "carrier_hz", "speed_mps", "direction_deg", "fine_cycles", "slips", "lost", "arrivals"])
     table("Code sidelobe on the direct peak, 63 chips, twelve echo phases", figures["sidelobe"],
