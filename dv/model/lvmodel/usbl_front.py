@@ -314,6 +314,11 @@ def model_case(definition):
             raise ValueError(f"{line.segments[-1].open_at_end} windows are still open at the end of the frames")
     elif jobs and last_close > frames - cases.CLOSE_MARGIN_FRAMES and not jobs[-1]["aborted"]:
         raise ValueError(f"the last window closes at frame {last_close}, too near the end")
+    for segment in line.segments[:-1]:
+        for job in segment.jobs:
+            if job["position"] >= segment.end - timeline.UNSURE_FRAMES:
+                line.problems.append(f"a window of code {job['code']} closes at frame {job['position']}, "
+                                     f"too near the reset at frame {segment.end}")
     for text in line.problems:
         print(f"case problem: {text}", flush=True)
     if line.problems:
