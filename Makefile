@@ -30,22 +30,35 @@ SYNTH_SDC := syn/lv_top.sdc
 
 all: lint elab test
 
-# Lint both parameter sets
+# Lint both tops at both parameter sets
+USBL_TOP := lv_usbl_top
+USBL_F := rtl/lv_usbl_top.f
+
 lint:
-	@echo "lint: verilator -Wall, full size"
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) -f $(MACRO_F)
-	@echo "lint: verilator -Wall, proof size"
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(PROOF_PARAMS) -f $(RTL_F) -f $(MACRO_F)
-	@echo "lint: slang, full size"
-	slang --top $(TOP) -f $(RTL_F) -f $(MACRO_F) -q
-	@echo "lint: slang, proof size"
-	slang --top $(TOP) -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(RTL_F) -f $(MACRO_F) -q
+	@echo "lint: verilator -Wall, lv_top full size"
+	$(VERILATOR) --lint-only -Wall --top-module lv_top -f $(RTL_F) -f $(MACRO_F)
+	@echo "lint: verilator -Wall, lv_top proof size"
+	$(VERILATOR) --lint-only -Wall --top-module lv_top $(PROOF_PARAMS) -f $(RTL_F) -f $(MACRO_F)
+	@echo "lint: slang, lv_top full size"
+	slang --top lv_top -f $(RTL_F) -f $(MACRO_F) -q
+	@echo "lint: slang, lv_top proof size"
+	slang --top lv_top -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(RTL_F) -f $(MACRO_F) -q
+	@echo "lint: verilator -Wall, $(USBL_TOP) full size"
+	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) -f $(USBL_F) -f $(MACRO_F)
+	@echo "lint: verilator -Wall, $(USBL_TOP) proof size"
+	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) $(PROOF_PARAMS) -f $(USBL_F) -f $(MACRO_F)
+	@echo "lint: slang, $(USBL_TOP) full size"
+	slang --top $(USBL_TOP) -f $(USBL_F) -f $(MACRO_F) -q
+	@echo "lint: slang, $(USBL_TOP) proof size"
+	slang --top $(USBL_TOP) -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(USBL_F) -f $(MACRO_F) -q
 	@echo "lint: passed"
 
-# Elaborate for synthesis
+# Elaborate both tops for synthesis
 elab:
-	@echo "elab: reading $(TOP) for latches, loops and drivers"
-	$(ELAB_CMD)
+	@echo "elab: reading lv_top for latches, loops and drivers"
+	$(call ELAB_CMD,lv_top,$(RTL_F))
+	@echo "elab: reading $(USBL_TOP) for latches, loops and drivers"
+	$(call ELAB_CMD,$(USBL_TOP),$(USBL_F))
 	@echo "elab: passed"
 
 synth:
@@ -154,6 +167,8 @@ check-tables:
 	$(PYTHON) scripts/gen_ddc_tables.py --check
 	$(PYTHON) scripts/lv_asm.py --rom $(BUILD)/tables/lv_solve_rom.svh
 	cmp $(BUILD)/tables/lv_solve_rom.svh rtl/lv_solve_rom.svh
+	$(PYTHON) scripts/lv_usbl_dir_asm.py --rom $(BUILD)/tables/lv_usbl_dir_rom.svh
+	cmp $(BUILD)/tables/lv_usbl_dir_rom.svh rtl/lv_usbl_dir_rom.svh
 	@echo "check-tables: generated tables match"
 
 .PHONY: unit-solver-program
@@ -162,7 +177,7 @@ unit-solver-program:
 
 # Solver against the model, engine write by engine write
 SOLVE_SOURCES := rtl/lv_pkg.sv rtl/if/lv_geom_if.sv rtl/if/lv_stream_if.sv rtl/if/lv_fpe_if.sv \
-	+incdir+rtl $(addprefix rtl/,$(shell cat rtl/lv_fpe.f)) rtl/lv_solve.sv \
+	+incdir+rtl $(addprefix rtl/,$(shell cat rtl/lv_fpe.f)) rtl/lv_fpe_seq.sv rtl/lv_solve.sv \
 	dv/checkers/lv_fpe_checker.sv dv/checkers/lv_solve_checker.sv dv/checkers/lv_prop_latency.sv \
 	dv/checkers/lv_fpe_bind.sv dv/checkers/lv_solve_bind.sv dv/unit/solve/lv_solve_tb.sv
 
@@ -290,3 +305,45 @@ unit-cordic:
 			$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic_detect_$$size.dat) \
 			|| exit 1; \
 	done
+
+# Unwrap unit, full and proof size, against the unwrap model
+.PHONY: unit-unwrap unit-unwrap-full unit-unwrap-proof
+unit-unwrap: unit-unwrap-full unit-unwrap-proof
+
+unit-unwrap-full unit-unwrap-proof: unit-unwrap-%:
+	@mkdir -p $(BUILD)/unwrap/$*
+	$(PYTHON) dv/unit/unwrap/unwrap_cases.py --out $(BUILD)/unwrap/$* \
+		--channels $(if $(filter proof,$*),2,8)
+	$(VERILATOR_BUILD) --top-module lv_usbl_unwrap_tb -Mdir $(BUILD)/unwrap/$*/obj -o Vtb \
+		$(if $(filter proof,$*),-GN_CH=2,-GN_CH=8) \
+		-f dv/unit/unwrap/lv_usbl_unwrap_tb.f > $(BUILD)/unwrap/$*/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/unwrap/$*/build.log; exit 1)
+	$(BUILD)/unwrap/$*/obj/Vtb +stim=$(BUILD)/unwrap/$*/stim.txt +expect=$(BUILD)/unwrap/$*/expect.txt \
+		+verilator+rand+reset+2 \
+		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/unwrap$(if $(filter proof,$*),_proof).dat)
+
+# Direction solve (lv_usbl_dir)
+DIR_SOURCES := rtl/lv_pkg.sv rtl/lv_usbl_pkg.sv rtl/if/lv_cfg_if.sv rtl/if/lv_usbl_cfg_if.sv \
+	rtl/if/lv_geom_if.sv rtl/if/lv_stream_if.sv rtl/if/lv_fpe_if.sv \
+	+incdir+rtl $(addprefix rtl/,$(shell cat rtl/lv_fpe.f)) rtl/lv_fpe_seq.sv rtl/lv_usbl_dir.sv \
+	dv/checkers/lv_fpe_checker.sv dv/checkers/lv_usbl_dir_checker.sv \
+	dv/checkers/lv_fpe_bind.sv dv/checkers/lv_usbl_dir_bind.sv dv/unit/dir/lv_usbl_dir_tb.sv
+
+.PHONY: unit-dir unit-dir-program
+unit-dir:
+	@mkdir -p $(BUILD)/dir
+	$(PYTHON) dv/unit/dir/dir_cases.py --out $(BUILD)/dir
+	$(VERILATOR_BUILD) --top-module lv_usbl_dir_tb -Mdir $(BUILD)/dir/obj -o Vtb $(DIR_SOURCES) \
+		> $(BUILD)/dir/build.log 2>&1 || (tail -30 $(BUILD)/dir/build.log; exit 1)
+	$(BUILD)/dir/obj/Vtb +stim=$(BUILD)/dir/stim.txt +expect=$(BUILD)/dir/expect.txt \
+		+verilator+rand+reset+2 $(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/dir.dat)
+	$(PYTHON) dv/unit/dir/dir_cases.py --out $(BUILD)/dir --verdict
+
+unit-dir-program:
+	$(PYTHON) dv/unit/dir/dir_program.py --arrays 4000 --jobs $(JOBS)
+
+# Levee-USBL limits study
+.PHONY: usbl-limits-study
+usbl-limits-study:
+	@mkdir -p $(BUILD)
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.usbl_limits --jobs 4 --out $(BUILD)/usbl_limits.json
