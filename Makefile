@@ -279,3 +279,16 @@ unit-unwrap-full unit-unwrap-proof: unit-unwrap-%:
 	$(BUILD)/unwrap/$*/obj/Vtb +stim=$(BUILD)/unwrap/$*/stim.txt +expect=$(BUILD)/unwrap/$*/expect.txt \
 		+verilator+rand+reset+2 \
 		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/unwrap$(if $(filter proof,$*),_proof).dat)
+
+# Association unit, phase build
+.PHONY: unit-assoc-phase unit-assoc-phase-full unit-assoc-phase-proof
+unit-assoc-phase: unit-assoc-phase-full unit-assoc-phase-proof
+
+unit-assoc-phase-full unit-assoc-phase-proof: unit-assoc-phase-%:
+	@mkdir -p $(BUILD)/assoc_phase/$*
+	$(VERILATOR_BUILD) --top-module lv_assoc_phase_tb -Mdir $(BUILD)/assoc_phase/$* -o Vtb \
+		$(if $(filter proof,$*),-GN_CH=2 -GN_CODES=2,-GN_CH=8 -GN_CODES=8) \
+		-f dv/unit/assoc/lv_assoc_phase_tb.f > $(BUILD)/assoc_phase/$*/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/assoc_phase/$*/build.log; exit 1)
+	$(BUILD)/assoc_phase/$*/Vtb +verilator+rand+reset+2 \
+		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/assoc_phase_$*.dat)

@@ -2,7 +2,11 @@
 
 bind lv_assoc lv_assoc_checker #(
     .N_CH(N_CH),
-    .N_CODES(N_CODES)
+    .N_CODES(N_CODES),
+    .PHASE(PHASE),
+    .MIN_ARRIVALS(MIN_ARRIVALS),
+    .msg_type(msg_type),
+    .job_type(job_type)
 ) u_lv_assoc_checker (
     .clk(clk),
     .rst_n(rst_n),

@@ -2,7 +2,11 @@
 
 module lv_assoc_checker #(
     parameter int unsigned N_CH = 8,
-    parameter int unsigned N_CODES = 8
+    parameter int unsigned N_CODES = 8,
+    parameter bit PHASE = 1'b0,
+    parameter int unsigned MIN_ARRIVALS = 5,
+    parameter type msg_type = lv_pkg::det_msg_t,
+    parameter type job_type = lv_pkg::job_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,10 +23,10 @@ module lv_assoc_checker #(
 
     input logic msgs_valid,
     input logic msgs_ready,
-    input lv_pkg::det_msg_t msgs_data,
+    input msg_type msgs_data,
     input logic jobs_valid,
     input logic jobs_ready,
-    input lv_pkg::job_t jobs_data,
+    input job_type jobs_data,
 
     input logic issue,
     input logic issue_marker,
@@ -53,6 +57,12 @@ module lv_assoc_checker #(
   localparam int unsigned CLOSE_WAIT = CLOSE_SPACING * (N_CODES + 1) + 8;
   localparam int unsigned WAIT_W = $clog2(CLOSE_WAIT + 2);
   localparam int unsigned MAX_IN_FLIGHT = 2;
+
+  // Window span of a bank, widened in the phase build
+  function automatic logic [TAG_W-1:0] span(input logic [WIN_W-1:0] window);
+    if (PHASE) return TAG_W'(window) + TAG_W'(window >> 4) + TAG_W'(2);
+    return TAG_W'(window);
+  endfunction
 
   logic job_room;
 
@@ -154,8 +164,8 @@ module lv_assoc_checker #(
 
   function automatic logic signed [TAG_W-1:0] close_edge(input int unsigned code);
     logic [TAG_W-1:0] samples;
-    samples = TAG_W'(geom_window[win_bank[code]]) + TAG_W'(64 * code_len[code]) + TAG_W'(8 * w_det)
-        + TAG_W'(CLOSE_MARGIN);
+    samples = span(geom_window[win_bank[code]]) + TAG_W'(64 * code_len[code]) + TAG_W'(8 * w_det) +
+        TAG_W'(CLOSE_MARGIN);
     return signed'(samples << FRAC_W);
   endfunction
 
@@ -209,7 +219,7 @@ module lv_assoc_checker #(
 
   assign arrival_in_open = issue && !issue_marker && win_open[issue_code];
   assign arrival_offset = tag_diff(issue_time, win_t_a[issue_code]);
-  assign upper_edge = signed'(TAG_W'(geom_window[win_bank[issue_code]]) << FRAC_W);
+  assign upper_edge = signed'(span(geom_window[win_bank[issue_code]]) << FRAC_W);
   assign lower_edge = -signed'((TAG_W'(8) * (TAG_W'(4) * TAG_W'(code_len[issue_code]) + TAG_W'(w_det)
       + TAG_W'(2)) + TAG_W'(256)) << FRAC_W);
 
@@ -226,6 +236,33 @@ module lv_assoc_checker #(
   c_arrival_past_lower_edge :
   cover property (@(posedge clk) disable iff (!rst_n)
       arrival_in_open && arrival_offset == lower_edge - 1);
+
+  // Job contents
+  a_few :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobs_valid |-> jobs_data.flags.few == (jobs_data.count < 4'(MIN_ARRIVALS)))
+  else $error("FEW is %0b with %0d arrivals", jobs_data.flags.few, jobs_data.count);
+
+  a_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobs_valid |-> jobs_data.count == 4'($countones(
+      jobs_data.mask
+  )))
+  else $error("job count %0d disagrees with its mask", jobs_data.count);
+
+  if (PHASE) begin : g_phase
+    for (genvar ch = 0; ch < MAX_CH; ch++) begin : g_channel
+      a_absent_zero :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          jobs_valid && !jobs_data.mask[ch] |-> jobs_data.dt[ch] == '0 && jobs_data.phase[ch] == '0)
+      else $error("channel %0d has a dt or phase but no arrival", ch);
+    end
+
+    a_reference_dt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        jobs_valid |-> jobs_data.mask[jobs_data.ref_ch] && jobs_data.dt[jobs_data.ref_ch] == '0)
+    else $error("reference channel %0d has no arrival or a dt", jobs_data.ref_ch);
+  end
 
   // Discontinuities, closes and queues
   c_gap_in_open_window :

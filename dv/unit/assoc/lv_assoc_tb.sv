@@ -3,7 +3,11 @@
 module lv_assoc_tb #(
     parameter int unsigned N_CH = 8,
     parameter int unsigned N_CODES = 8,
-    parameter int unsigned SEED = 1
+    parameter int unsigned SEED = 1,
+    parameter bit PHASE = 1'b0,
+    parameter int unsigned MIN_ARRIVALS = 5,
+    parameter type msg_type = lv_pkg::det_msg_t,
+    parameter type job_type = lv_pkg::job_t
 );
 
   import lv_pkg::*;
@@ -17,6 +21,17 @@ module lv_assoc_tb #(
   localparam longint PING_STEP = 64'sd9_000_000_000;
   localparam longint FAR_STEP = 64'sd20_000_000_000;
 
+  // The testbench builds phase messages and reads jobs through both views
+  localparam int unsigned MSG_BITS = $bits(msg_type);
+  localparam int unsigned PHASE_MSG_BITS = $bits(det_phase_msg_t);
+  localparam int unsigned PHASE_JOB_BITS = $bits(job_phase_t);
+  localparam int unsigned RANGE_JOB_BITS = $bits(job_t);
+
+  typedef struct {
+    job_t  job;
+    turn_t phase[MAX_CH];
+  } expect_t;
+
   typedef enum int {
     SINK_READY,
     SINK_HOLD,
@@ -28,6 +43,7 @@ module lv_assoc_tb #(
     tag_t t_a;
     bit bank;
     tag_t tags[MAX_CH];
+    turn_t phases[MAX_CH];
     bit [MAX_CH-1:0] mask;
     bit gap;
     bit duplicate;
@@ -53,14 +69,14 @@ module lv_assoc_tb #(
   );
 
   lv_stream_if #(
-      .payload_t(det_msg_t)
+      .payload_t(msg_type)
   ) msgs (
       .clk  (clk),
       .rst_n(rst_n)
   );
 
   lv_stream_if #(
-      .payload_t(job_t)
+      .payload_t(job_type)
   ) jobs (
       .clk  (clk),
       .rst_n(rst_n)
@@ -68,7 +84,11 @@ module lv_assoc_tb #(
 
   lv_assoc #(
       .N_CH(N_CH),
-      .N_CODES(N_CODES)
+      .N_CODES(N_CODES),
+      .PHASE(PHASE),
+      .MIN_ARRIVALS(MIN_ARRIVALS),
+      .msg_type(msg_type),
+      .job_type(job_type)
   ) dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -102,28 +122,39 @@ module lv_assoc_tb #(
     $display("[%0d] %s: ERROR %s", cfg.cycle, test_name, text);
   endtask
 
+  // Convert between the phase message and the message of the build
+  function automatic msg_type to_msg(input det_phase_msg_t msg);
+    if (PHASE) return msg_type'(MSG_BITS'(msg));
+    return msg_type'(MSG_BITS'(msg >> TURN_W));
+  endfunction
+
+  function automatic det_phase_msg_t from_msg(input msg_type msg);
+    if (PHASE) return det_phase_msg_t'(PHASE_MSG_BITS'(msg));
+    return det_phase_msg_t'(PHASE_MSG_BITS'({msg, TURN_W'(0)}));
+  endfunction
+
   // Message source
-  det_msg_t send_queue[$];
+  det_phase_msg_t send_queue[$];
   int send_gap_percent;
   int stall_cycles;
   logic source_flush;
 
   always @(posedge clk) begin
-    if (msgs.valid && msgs.ready) model_accept(msgs.data);
+    if (msgs.valid && msgs.ready) model_accept(from_msg(msgs.data));
     if (msgs.valid && !msgs.ready && rst_n) stall_cycles++;
     if (source_flush) begin
       msgs.valid <= 1'b0;
     end else if (!msgs.valid || msgs.ready) begin
       if (send_queue.size() != 0 && ($urandom_range(99) >= send_gap_percent)) begin
         msgs.valid <= 1'b1;
-        msgs.data  <= send_queue.pop_front();
+        msgs.data  <= to_msg(send_queue.pop_front());
       end else begin
         msgs.valid <= 1'b0;
       end
     end
   end
 
-  task automatic send(input det_msg_t msg);
+  task automatic send(input det_phase_msg_t msg);
     send_queue.push_back(msg);
   endtask
 
@@ -134,9 +165,14 @@ module lv_assoc_tb #(
     source_flush <= 1'b0;
   endtask
 
-  function automatic det_msg_t arrival(input int code, input int ch, input tag_t tag,
-                                       input bit cut = 1'b0, input bit overflow = 1'b0);
-    det_msg_t msg;
+  // Give every arrival its own phase unless one is asked for
+  function automatic turn_t phase_of(input int code, input int ch, input tag_t tag);
+    return TURN_W'(tag ^ (tag >> 21) ^ (tag >> 42)) ^ TURN_W'(ch * 40503 + code * 257 + 1);
+  endfunction
+
+  function automatic det_phase_msg_t arrival(input int code, input int ch, input tag_t tag,
+                                             input bit cut = 1'b0, input bit overflow = 1'b0);
+    det_phase_msg_t msg;
     msg = '0;
     msg.kind = MSG_ARRIVAL;
     msg.code = CODE_W'(code);
@@ -145,12 +181,13 @@ module lv_assoc_tb #(
     msg.epoch = cfg.epoch;
     msg.cut = cut;
     msg.overflow = overflow;
+    msg.phase = phase_of(code, ch, tag);
     return msg;
   endfunction
 
-  function automatic det_msg_t marker(input tag_t time_tag, input bit disc = 1'b0,
-                                      input tag_t gap_lo = '0, input tag_t gap_hi = '0);
-    det_msg_t msg;
+  function automatic det_phase_msg_t marker(input tag_t time_tag, input bit disc = 1'b0,
+                                            input tag_t gap_lo = '0, input tag_t gap_hi = '0);
+    det_phase_msg_t msg;
     msg = '0;
     msg.kind = MSG_MARKER;
     msg.time_tag = time_tag;
@@ -176,8 +213,11 @@ module lv_assoc_tb #(
     return longint'((4 * cfg.code_len[code] + cfg.w_det + 2) * 8 + 256);
   endfunction
 
+  // The phase build widens the window by W/16 + 2 samples
   function automatic longint window_of(input bit bank);
-    return longint'(geom.window[bank]);
+    longint window;
+    window = longint'(geom.window[bank]);
+    return PHASE ? window + window / 16 + 2 : window;
   endfunction
 
   function automatic longint close_of(input int code, input bit bank);
@@ -193,7 +233,7 @@ module lv_assoc_tb #(
   bit model_last_valid;
   tag_t model_last_lo;
   tag_t model_last_hi;
-  job_t expected[$];
+  expect_t expected[$];
   int expected_dropped;
   int expected_duplicates;
 
@@ -212,6 +252,7 @@ module lv_assoc_tb #(
   endfunction
 
   function automatic void model_close(input int code, input bit aborted);
+    expect_t entry;
     job_t job;
     int ref_ch;
     int count;
@@ -246,13 +287,18 @@ module lv_assoc_tb #(
     job.flags.gap = mwin[code].gap;
     job.flags.aborted = aborted;
     job.flags.duplicate = mwin[code].duplicate;
-    job.flags.few = count < 5;
+    job.flags.few = count < MIN_ARRIVALS;
     job.flags.overflow = mwin[code].overflow;
-    expected.push_back(job);
+    if (PHASE) job.range_diff = '0;
+    entry.job = job;
+    for (int ch = 0; ch < MAX_CH; ch++) begin
+      entry.phase[ch] = (ch < N_CH && mwin[code].mask[ch]) ? mwin[code].phases[ch] : '0;
+    end
+    expected.push_back(entry);
     mwin[code].open = 1'b0;
   endfunction
 
-  function automatic void model_accept(input det_msg_t msg);
+  function automatic void model_accept(input det_phase_msg_t msg);
     int code;
     int ch;
     longint offset;
@@ -269,6 +315,7 @@ module lv_assoc_tb #(
         mwin[code].mask = '0;
         mwin[code].mask[ch] = 1'b1;
         mwin[code].tags[ch] = msg.time_tag;
+        mwin[code].phases[ch] = msg.phase;
         mwin[code].duplicate = 1'b0;
         mwin[code].overflow = msg.overflow;
         mwin[code].gap = msg.cut ||
@@ -285,8 +332,9 @@ module lv_assoc_tb #(
           expected_duplicates++;
           mwin[code].duplicate = 1'b1;
         end else begin
-          mwin[code].mask[ch] = 1'b1;
-          mwin[code].tags[ch] = msg.time_tag;
+          mwin[code].mask[ch]   = 1'b1;
+          mwin[code].tags[ch]   = msg.time_tag;
+          mwin[code].phases[ch] = msg.phase;
           if (msg.cut) mwin[code].gap = 1'b1;
           if (msg.overflow) mwin[code].overflow = 1'b1;
         end
@@ -329,7 +377,7 @@ module lv_assoc_tb #(
   int duplicates_seen;
 
   always @(posedge clk) begin
-    if (rst_n && jobs.valid && jobs.ready) check_job(jobs.data);
+    if (rst_n && jobs.valid && jobs.ready) check_output(jobs.data);
     if (!jobs.ready) ready_since <= cfg.cycle + 1'b1;
     if (rst_n && cfg.ev_arr_dropped) dropped_seen++;
     if (rst_n && cfg.ev_duplicate) duplicates_seen++;
@@ -349,18 +397,48 @@ module lv_assoc_tb #(
     end
   endfunction
 
-  job_t last_job;
+  job_t  last_job;
+  turn_t last_phase[MAX_CH];
 
-  function automatic void check_job(input job_t job);
+  // Read a job of either build as a range job and its phases
+  function automatic void check_output(input job_type raw);
+    job_t job;
+    job_phase_t phase_job;
+    turn_t phase[MAX_CH];
+
+    if (PHASE) begin
+      phase_job = job_phase_t'(PHASE_JOB_BITS'(raw));
+      job = '0;
+      job.code = phase_job.code;
+      job.bank = phase_job.bank;
+      job.t_ref = phase_job.t_ref;
+      job.ref_ch = phase_job.ref_ch;
+      job.mask = phase_job.mask;
+      job.count = phase_job.count;
+      job.dt = phase_job.dt;
+      job.flags = phase_job.flags;
+      job.close_cycle = phase_job.close_cycle;
+      for (int ch = 0; ch < MAX_CH; ch++) phase[ch] = phase_job.phase[ch];
+    end else begin
+      job = job_t'(RANGE_JOB_BITS'(raw));
+      for (int ch = 0; ch < MAX_CH; ch++) phase[ch] = '0;
+    end
+    check_job(job, phase);
+  endfunction
+
+  function automatic void check_job(input job_t job, input turn_t phase[MAX_CH]);
+    expect_t entry;
     job_t want;
     jobs_seen++;
-    last_job = job;
+    last_job   = job;
+    last_phase = phase;
     if (expected.size() == 0) begin
       errors++;
       $display("[%0d] %s: ERROR unexpected job for code %0d", cfg.cycle, test_name, job.code);
       return;
     end
-    want = expected.pop_front();
+    entry = expected.pop_front();
+    want  = entry.job;
     compare_field("code", longint'(job.code), longint'(want.code));
     compare_field("bank", longint'(job.bank), longint'(want.bank));
     compare_field("t_ref", longint'(job.t_ref), longint'(want.t_ref));
@@ -372,6 +450,7 @@ module lv_assoc_tb #(
       compare_field($sformatf("dt[%0d]", ch), longint'(job.dt[ch]), longint'(want.dt[ch]));
       compare_field($sformatf("range_diff[%0d]", ch), longint'(job.range_diff[ch]),
                     longint'(want.range_diff[ch]));
+      compare_field($sformatf("phase[%0d]", ch), longint'(phase[ch]), longint'(entry.phase[ch]));
     end
     if (close_cycles.size() != 0 && job.close_cycle - close_cycles[$] < CLOSE_SPACING) begin
       errors++;
@@ -702,7 +781,7 @@ module lv_assoc_tb #(
     send(marker(far_marker(t_a, 1 % N_CODES, 0)));
     drain();
     begin
-      det_msg_t stale;
+      det_phase_msg_t stale;
       stale = arrival(0, 0, tag_add(t_a, 4096 * 50));
       stale.epoch = 4'd3;
       send(stale);
@@ -735,7 +814,7 @@ module lv_assoc_tb #(
   endtask
 
   task automatic test_drops();
-    det_msg_t msg;
+    det_phase_msg_t msg;
     tag_t t_a;
     begin_test("drops");
     t_a = BASE;
@@ -872,7 +951,8 @@ module lv_assoc_tb #(
       for (int ch = 0; ch < count; ch++) send(arrival(0, N_CH - 1 - ch, tag_add(t_a, ch * 4096)));
       send(marker(far_marker(t_a, 0, 0)));
       drain();
-      expect_flag($sformatf("FEW with %0d arrivals", count), last_job.flags.few, count < 5);
+      expect_flag($sformatf("FEW with %0d arrivals", count), last_job.flags.few,
+                  count < MIN_ARRIVALS);
       expect_flag($sformatf("count of %0d", count), last_job.count == 4'(count), 1'b1);
     end
     end_test();
@@ -972,7 +1052,7 @@ module lv_assoc_tb #(
       int pick;
       pick = $urandom_range(99);
       if (pick < 70) begin
-        det_msg_t msg;
+        det_phase_msg_t msg;
         msg = arrival(
             $urandom_range(
                 N_CODES - 1
@@ -1032,7 +1112,8 @@ module lv_assoc_tb #(
     source_flush = 1'b0;
     sink_mode = SINK_READY;
     test_name = "setup";
-    $display("association testbench, N_CH=%0d N_CODES=%0d seed %0d", N_CH, N_CODES, SEED);
+    $display("association testbench, N_CH=%0d N_CODES=%0d PHASE=%0d seed %0d", N_CH, N_CODES,
+             PHASE, SEED);
     test_window_basic();
     test_window_edges();
     test_close_bound();
