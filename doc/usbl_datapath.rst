@@ -33,9 +33,9 @@ limits of a window:
 The guard G is that of Levee-TDOA. Wp is at most 1,114,112 samples, so every
 limit stays inside the 21-bit comparison of the Levee-TDOA unit.
 
-The margin is needed because W is exactly the aperture's travel time. A
-distant source along the longest baseline puts the far element a full W
-behind the first, so a timing error of a fraction of a sample, or a sound
+The margin is needed because W is only the aperture's travel time rounded up
+to a sample. A distant source along the longest baseline puts the far element
+a full aperture's travel time behind the first, so a timing error of a fraction of a sample, or a sound
 speed 0.7 % below the register, would move it outside an unwidened window.
 W/16 covers a sound speed up to about 6 % slow, and the 2 samples cover the
 timing error of the two arrivals.
@@ -146,8 +146,8 @@ N_CH + 2 cycles. Association hands over at most one job per N_CH + 4 cycles,
 the time its queue needs to read a job's words, so the unwrap never holds it
 back. A job taken by an empty unwrap is offered on its output N_CH + 11
 cycles after the take (19 cycles at full size). The unwrap holds up to three
-jobs, one being read in and two results, so output backpressure stalls its
-input only after two finished jobs wait.
+jobs, one being read in and two results, so it stops taking jobs only when two
+finished jobs wait on its output and a third has been taken.
 
 Direction solve
 ---------------
