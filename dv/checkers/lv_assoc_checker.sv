@@ -122,6 +122,12 @@ module lv_assoc_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) job_push |=> !job_push [* CLOSE_SPACING - 1])
   else $error("jobs queued less than %0d cycles apart", CLOSE_SPACING);
 
+  // The queue reads N_CH words per job, so jobs leave at least N_CH + 4 cycles apart
+  a_job_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobs_valid && jobs_ready |=> !(jobs_valid && jobs_ready) [* N_CH + 3])
+  else $error("jobs left less than %0d cycles apart", N_CH + 4);
+
   a_fire_queued :
   assert property (@(posedge clk) disable iff (!rst_n) fire |-> win_queued[fire_code])
   else $error("close of code %0d fired without a request", fire_code);
