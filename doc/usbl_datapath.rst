@@ -73,16 +73,16 @@ in which it takes the job, and the element mask and phase trims of the job's
 bank. The bank stays unchanged while the unwrap holds the job (see the
 section Geometry banks of the Levee-USBL interface specification).
 
-==========  ======================  ====================================================
-symbol      source                  format
-==========  ======================  ====================================================
-``w``       NCO_FWORD               unsigned 32 bits, ``f_w = w / 2**32`` cycles per input sample
-``k_i``     CABLE_DELAY[i]          unsigned Q8.12 input samples, 20 bits
-``trim_i``  PHASE_TRIM[i] of bank   signed 16 bits, turns * 2**16
-``theta_i`` job phase of element i  unsigned 16 bits, turns * 2**16
-``dt_i``    job dt of element i     signed Q20.12 input samples, 32 bits
-``lim``     MARGIN_LIMIT            unsigned Q0.16 cycles, 16 bits
-==========  ======================  ====================================================
+===========  ======================  ====================================================
+symbol       source                  format
+===========  ======================  ====================================================
+``w``        NCO_FWORD               unsigned 32 bits, ``f_w = w / 2**32`` cycles per input sample
+``k_i``      CABLE_DELAY[i]          unsigned Q8.12 input samples, 20 bits
+``trim_i``   PHASE_TRIM[i] of bank   signed 16 bits, turns * 2**16
+``theta_i``  job phase of element i  unsigned 16 bits, turns * 2**16
+``dt_i``     job dt of element i     signed Q20.12 input samples, 32 bits
+``lim``      MARGIN_LIMIT            unsigned Q0.16 cycles, 16 bits
+===========  ======================  ====================================================
 
 Arithmetic
 ~~~~~~~~~~
