@@ -14,6 +14,7 @@ rtl/lv_ddc_mixer.sv
 rtl/lv_ddc_filter.sv
 rtl/lv_ddc.sv
 rtl/lv_corr.sv
+rtl/lv_cordic.sv
 rtl/lv_detect_power.sv
 rtl/lv_detect_cross.sv
 rtl/lv_detect_divider.sv
@@ -29,7 +30,9 @@ rtl/lv_fpe_div.sv
 rtl/lv_fpe_sqrt.sv
 rtl/lv_fpe_misc.sv
 rtl/lv_fpe.sv
+rtl/lv_fpe_seq.sv
 rtl/lv_solve.sv
+rtl/lv_regs_core.sv
 rtl/lv_regs_geom.sv
 rtl/lv_regs_queue.sv
 rtl/lv_regs.sv
