@@ -347,3 +347,16 @@ unit-dir-program:
 usbl-limits-study:
 	@mkdir -p $(BUILD)
 	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.usbl_limits --jobs 4 --out $(BUILD)/usbl_limits.json
+
+# Association unit, phase build
+.PHONY: unit-assoc-phase unit-assoc-phase-full unit-assoc-phase-proof
+unit-assoc-phase: unit-assoc-phase-full unit-assoc-phase-proof
+
+unit-assoc-phase-full unit-assoc-phase-proof: unit-assoc-phase-%:
+	@mkdir -p $(BUILD)/assoc_phase/$*
+	$(VERILATOR_BUILD) --top-module lv_assoc_phase_tb -Mdir $(BUILD)/assoc_phase/$* -o Vtb \
+		$(if $(filter proof,$*),-GN_CH=2 -GN_CODES=2,-GN_CH=8 -GN_CODES=8) \
+		-f dv/unit/assoc/lv_assoc_phase_tb.f > $(BUILD)/assoc_phase/$*/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/assoc_phase/$*/build.log; exit 1)
+	$(BUILD)/assoc_phase/$*/Vtb +verilator+rand+reset+2 \
+		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/assoc_phase_$*.dat)
