@@ -101,7 +101,7 @@ module lv_fpe_seq #(
   if (ROM_WORD_W != $bits(uword_t) || LOOP_LAST >= 2 ** ROM_ADDR_W) begin : g_bad_rom
     $error("lv_fpe_seq: microword layout differs from the generated ROM");
   end
-  if (T_RUN != BUILD_STEP + 1 || EXT_INDEX_W < SLOT_W || EXT_INDEX_W > FPE_ADDR_W)
+  if (T_RUN != BUILD_STEP + 1 || RESULTS != 4 || EXT_INDEX_W < SLOT_W || EXT_INDEX_W > FPE_ADDR_W)
   begin : g_bad_timing
     $error("lv_fpe_seq: run length does not match the sequencer timing");
   end
@@ -273,12 +273,13 @@ module lv_fpe_seq #(
     if (!rst_n) begin
       fpe.rd_addr <= '0;
     end else if (solving) begin
-      fpe.rd_addr <= '0;
-      for (int k = 0; k < RESULTS; k++) begin
-        if (step == STEP_W'(READ_STEP - 1 + k)) begin
-          fpe.rd_addr <= RESULT_REGS[k];
-        end
-      end
+      unique case (step)
+        STEP_W'(READ_STEP - 1): fpe.rd_addr <= RESULT_REGS[0];
+        STEP_W'(READ_STEP): fpe.rd_addr <= RESULT_REGS[1];
+        STEP_W'(READ_STEP + 1): fpe.rd_addr <= RESULT_REGS[2];
+        STEP_W'(READ_STEP + 2): fpe.rd_addr <= RESULT_REGS[3];
+        default: fpe.rd_addr <= '0;
+      endcase
     end else begin
       fpe.rd_addr <= '0;
     end
@@ -286,14 +287,14 @@ module lv_fpe_seq #(
 
   always_ff @(posedge clk) begin
     if (solving) begin
-      if (step == STEP_W'(READ_STEP)) begin
-        preds <= fpe.preds;
-      end
-      for (int k = 0; k < RESULTS; k++) begin
-        if (step == STEP_W'(READ_STEP + 1 + k)) begin
-          results[k] <= fpe.rd_data;
-        end
-      end
+      unique case (step)
+        STEP_W'(READ_STEP): preds <= fpe.preds;
+        STEP_W'(READ_STEP + 1): results[0] <= fpe.rd_data;
+        STEP_W'(READ_STEP + 2): results[1] <= fpe.rd_data;
+        STEP_W'(READ_STEP + 3): results[2] <= fpe.rd_data;
+        STEP_W'(READ_STEP + 4): results[3] <= fpe.rd_data;
+        default: ;
+      endcase
     end
   end
 
