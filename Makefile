@@ -30,22 +30,35 @@ SYNTH_SDC := syn/lv_top.sdc
 
 all: lint elab test
 
-# Lint both parameter sets
+# Lint both tops at both parameter sets
+USBL_TOP := lv_usbl_top
+USBL_F := rtl/lv_usbl_top.f
+
 lint:
-	@echo "lint: verilator -Wall, full size"
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(RTL_F) -f $(MACRO_F)
-	@echo "lint: verilator -Wall, proof size"
-	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(PROOF_PARAMS) -f $(RTL_F) -f $(MACRO_F)
-	@echo "lint: slang, full size"
-	slang --top $(TOP) -f $(RTL_F) -f $(MACRO_F) -q
-	@echo "lint: slang, proof size"
-	slang --top $(TOP) -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(RTL_F) -f $(MACRO_F) -q
+	@echo "lint: verilator -Wall, lv_top full size"
+	$(VERILATOR) --lint-only -Wall --top-module lv_top -f $(RTL_F) -f $(MACRO_F)
+	@echo "lint: verilator -Wall, lv_top proof size"
+	$(VERILATOR) --lint-only -Wall --top-module lv_top $(PROOF_PARAMS) -f $(RTL_F) -f $(MACRO_F)
+	@echo "lint: slang, lv_top full size"
+	slang --top lv_top -f $(RTL_F) -f $(MACRO_F) -q
+	@echo "lint: slang, lv_top proof size"
+	slang --top lv_top -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(RTL_F) -f $(MACRO_F) -q
+	@echo "lint: verilator -Wall, $(USBL_TOP) full size"
+	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) -f $(USBL_F) -f $(MACRO_F)
+	@echo "lint: verilator -Wall, $(USBL_TOP) proof size"
+	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) $(PROOF_PARAMS) -f $(USBL_F) -f $(MACRO_F)
+	@echo "lint: slang, $(USBL_TOP) full size"
+	slang --top $(USBL_TOP) -f $(USBL_F) -f $(MACRO_F) -q
+	@echo "lint: slang, $(USBL_TOP) proof size"
+	slang --top $(USBL_TOP) -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(USBL_F) -f $(MACRO_F) -q
 	@echo "lint: passed"
 
-# Elaborate for synthesis
+# Elaborate both tops for synthesis
 elab:
-	@echo "elab: reading $(TOP) for latches, loops and drivers"
-	$(ELAB_CMD)
+	@echo "elab: reading lv_top for latches, loops and drivers"
+	$(call ELAB_CMD,lv_top,$(RTL_F))
+	@echo "elab: reading $(USBL_TOP) for latches, loops and drivers"
+	$(call ELAB_CMD,$(USBL_TOP),$(USBL_F))
 	@echo "elab: passed"
 
 synth:
@@ -111,11 +124,11 @@ clean:
 # Unit testbenches
 DETECT_SOURCES := rtl/lv_pkg.sv rtl/if/lv_cfg_if.sv rtl/if/lv_stream_if.sv rtl/lv_fifo.sv \
 	rtl/ram/lv_ram_sp.sv rtl/sim/fakeram7_2048x39.sv rtl/sim/fakeram7_64x256.sv +incdir+rtl \
-	rtl/lv_detect_pkg.sv rtl/lv_detect_power.sv rtl/lv_detect_cross.sv rtl/lv_detect_divider.sv \
-	rtl/lv_detect_update.sv rtl/lv_detect.sv dv/checkers/lv_detect_checker.sv \
+	rtl/lv_detect_pkg.sv rtl/lv_cordic.sv rtl/lv_detect_power.sv rtl/lv_detect_cross.sv \
+	rtl/lv_detect_divider.sv rtl/lv_detect_update.sv rtl/lv_detect.sv dv/checkers/lv_detect_checker.sv \
 	dv/checkers/lv_prop_window.sv dv/checkers/lv_detect_bind.sv dv/checkers/lv_fifo_checker.sv \
 	dv/checkers/lv_fifo_bind.sv dv/checkers/lv_ram_checker.sv dv/checkers/lv_ram_bind.sv \
-	dv/unit/detect/lv_detect_tb.sv
+	dv/checkers/lv_cordic_checker.sv dv/checkers/lv_cordic_bind.sv dv/unit/detect/lv_detect_tb.sv
 
 .PHONY: unit-detect-full unit-detect-proof unit-fpe
 
@@ -266,6 +279,45 @@ netlist-reset: $(NETLIST_GATES)
 	@echo "netlist-reset: four-state run of the netlist from unknown state"
 	$(NETLIST_RESET_CMD)
 
+# CORDIC phase unit
+CORDIC_SOURCES := rtl/lv_pkg.sv +incdir+rtl rtl/lv_cordic.sv dv/checkers/lv_cordic_checker.sv \
+	dv/checkers/lv_cordic_bind.sv dv/unit/cordic/lv_cordic_tb.sv
+
+.PHONY: unit-cordic
+unit-cordic:
+	@mkdir -p $(BUILD)/cordic
+	@echo "cordic: writing vectors"
+	$(PYTHON) dv/unit/cordic/gen_vectors.py --out $(BUILD)/cordic
+	$(VERILATOR_BUILD) --top-module lv_cordic_tb -Mdir $(BUILD)/cordic/obj -o Vtb $(CORDIC_SOURCES) \
+		> $(BUILD)/cordic/build.log 2>&1 || (tail -30 $(BUILD)/cordic/build.log; exit 1)
+	$(BUILD)/cordic/obj/Vtb +vectors=$(BUILD)/cordic/vectors.txt +verilator+rand+reset+2 \
+		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic.dat)
+	@echo "cordic: detector phase build, full size"
+	@mkdir -p $(BUILD)/cordic/detect
+	$(PYTHON) dv/unit/detect/detect_cases.py --out $(BUILD)/cordic/detect
+	$(VERILATOR_BUILD) --top-module lv_detect_tb -Mdir $(BUILD)/cordic/detect/obj -o Vtb -GPHASE=1 \
+		$(DETECT_SOURCES) > $(BUILD)/cordic/detect/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/cordic/detect/build.log; exit 1)
+	$(BUILD)/cordic/detect/obj/Vtb +stim=$(BUILD)/cordic/detect/stim.txt \
+		+expect=$(BUILD)/cordic/detect/expect.txt +verilator+rand+reset+2 \
+		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic_detect.dat)
+
+# Unwrap unit, full and proof size, against the unwrap model
+.PHONY: unit-unwrap unit-unwrap-full unit-unwrap-proof
+unit-unwrap: unit-unwrap-full unit-unwrap-proof
+
+unit-unwrap-full unit-unwrap-proof: unit-unwrap-%:
+	@mkdir -p $(BUILD)/unwrap/$*
+	$(PYTHON) dv/unit/unwrap/unwrap_cases.py --out $(BUILD)/unwrap/$* \
+		--channels $(if $(filter proof,$*),2,8)
+	$(VERILATOR_BUILD) --top-module lv_usbl_unwrap_tb -Mdir $(BUILD)/unwrap/$*/obj -o Vtb \
+		$(if $(filter proof,$*),-GN_CH=2,-GN_CH=8) \
+		-f dv/unit/unwrap/lv_usbl_unwrap_tb.f > $(BUILD)/unwrap/$*/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/unwrap/$*/build.log; exit 1)
+	$(BUILD)/unwrap/$*/obj/Vtb +stim=$(BUILD)/unwrap/$*/stim.txt +expect=$(BUILD)/unwrap/$*/expect.txt \
+		+verilator+rand+reset+2 \
+		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/unwrap$(if $(filter proof,$*),_proof).dat)
+
 # Direction solve (lv_usbl_dir)
 DIR_SOURCES := rtl/lv_pkg.sv rtl/lv_usbl_pkg.sv rtl/if/lv_cfg_if.sv rtl/if/lv_usbl_cfg_if.sv \
 	rtl/if/lv_geom_if.sv rtl/if/lv_stream_if.sv rtl/if/lv_fpe_if.sv \
@@ -285,3 +337,9 @@ unit-dir:
 
 unit-dir-program:
 	$(PYTHON) dv/unit/dir/dir_program.py --arrays 4000 --jobs $(JOBS)
+
+# Levee-USBL limits study
+.PHONY: usbl-limits-study
+usbl-limits-study:
+	@mkdir -p $(BUILD)
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.usbl_limits --jobs 4 --out $(BUILD)/usbl_limits.json
