@@ -39,7 +39,7 @@ module lv_fpe_seq #(
     output logic              [LONG_INDEX_W-1:0] long_index,
     input  lv_pkg::fpe_long_t                    long_data,
 
-    // Ext source, registered by the owner on ext_issue
+    // Ext source, registered by the parent on ext_issue
     output logic                    ext_issue,
     output logic [  EXT_KIND_W-1:0] ext_kind,
     output logic [ EXT_INDEX_W-1:0] ext_index,
