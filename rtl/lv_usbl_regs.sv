@@ -128,6 +128,12 @@ module lv_usbl_regs
   logic record_written;
   logic record_late;
 
+  // Stop the build if the element registers leave the shared geometry decode
+  if (REG_ELEM_X != REG_GEOM_X || REG_ELEM_Y != REG_GEOM_Y || REG_ELEM_Z != REG_GEOM_Z
+      || ELEM_W != COORD_W) begin : g_elem_map
+    $error("element registers differ from the shared geometry registers");
+  end
+
   // Decode the registers beyond the shared map
   always_comb begin
     ext_sel   = EXT_NONE;
