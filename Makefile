@@ -31,8 +31,12 @@ SYNTH_SDC := syn/lv_top.sdc
 all: lint elab test
 
 # Lint both tops at both parameter sets
+# Verilator reads rtl/lv_usbl_top.vlt for lv_usbl_top, which waives UNUSEDPARAM
+# for the Levee-TDOA solver and record constants of lv_pkg by name, because
+# the Levee-USBL build does not use them.
 USBL_TOP := lv_usbl_top
 USBL_F := rtl/lv_usbl_top.f
+USBL_WAIVERS := rtl/lv_usbl_top.vlt
 
 lint:
 	@echo "lint: verilator -Wall, lv_top full size"
@@ -44,9 +48,10 @@ lint:
 	@echo "lint: slang, lv_top proof size"
 	slang --top lv_top -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(RTL_F) -f $(MACRO_F) -q
 	@echo "lint: verilator -Wall, $(USBL_TOP) full size"
-	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) -f $(USBL_F) -f $(MACRO_F)
+	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) $(USBL_WAIVERS) -f $(USBL_F) -f $(MACRO_F)
 	@echo "lint: verilator -Wall, $(USBL_TOP) proof size"
-	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) $(PROOF_PARAMS) -f $(USBL_F) -f $(MACRO_F)
+	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) $(PROOF_PARAMS) $(USBL_WAIVERS) -f $(USBL_F) \
+		-f $(MACRO_F)
 	@echo "lint: slang, $(USBL_TOP) full size"
 	slang --top $(USBL_TOP) -f $(USBL_F) -f $(MACRO_F) -q
 	@echo "lint: slang, $(USBL_TOP) proof size"
