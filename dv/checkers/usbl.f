@@ -9,13 +9,19 @@ dv/checkers/lv_ddc_checker.sv
 dv/checkers/lv_ddc_bind.sv
 dv/checkers/lv_corr_checker.sv
 dv/checkers/lv_corr_bind.sv
+dv/checkers/lv_cordic_checker.sv
+dv/checkers/lv_cordic_bind.sv
 dv/checkers/lv_prop_window.sv
 dv/checkers/lv_detect_checker.sv
 dv/checkers/lv_detect_bind.sv
 dv/checkers/lv_assoc_checker.sv
 dv/checkers/lv_assoc_bind.sv
+dv/checkers/lv_usbl_unwrap_checker.sv
+dv/checkers/lv_usbl_unwrap_bind.sv
 dv/checkers/lv_fpe_checker.sv
 dv/checkers/lv_fpe_bind.sv
+dv/checkers/lv_usbl_dir_checker.sv
+dv/checkers/lv_usbl_dir_bind.sv
 dv/checkers/lv_regs_checker.sv
 dv/checkers/lv_prop_order.sv
 dv/checkers/lv_top_checker.sv
