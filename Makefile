@@ -16,7 +16,9 @@ VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(COVER
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-CFLAGS -O2 -CFLAGS -Wno-unknown-warning-option
 
-CHECKERS := $(wildcard dv/checkers/*.sv)
+# The checker folder also holds the companion's checkers, so the Levee-TDOA
+# testbench takes its own from a list
+CHECKERS := $(shell cat dv/checkers/tdoa.f)
 TB_FILES := dv/tb/lv_tb_digitizer.sv dv/tb/lv_tb_apb.sv dv/tb/lv_tb_sink.sv dv/tb/lv_tb_monitor.sv \
 	dv/tb/lv_tb_trace.sv dv/tb/lv_tb_queue.sv dv/tb/lv_tb.sv
 
@@ -26,7 +28,7 @@ include tools/tools.mk
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_SDC := syn/lv_top.sdc
 
-.PHONY: all lint elab test test-long coverage synth tb clean
+.PHONY: all lint elab test test-long coverage synth tb usbl-tb clean
 
 all: lint elab test
 
@@ -74,16 +76,29 @@ synth:
 # Top-level testbench
 tb: $(BUILD)/tb/Vlv_tb
 
-$(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null | grep -v '^+') $(CHECKERS) $(TB_FILES) $(wildcard rtl/*.svh)
+$(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) dv/checkers/tdoa.f $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null | grep -v '^+') $(CHECKERS) $(TB_FILES) $(wildcard rtl/*.svh)
 	@mkdir -p $(BUILD)
 	@echo "tb: building the top-level testbench"
 	$(VERILATOR_BUILD) --top-module lv_tb -Mdir $(BUILD)/tb -o Vlv_tb \
 		-f $(RTL_F) -f $(MACRO_F) $(CHECKERS) $(TB_FILES) > $(BUILD)/tb.log 2>&1 \
 		|| (tail -40 $(BUILD)/tb.log; exit 1)
 
-# Every self-checking test
+# Levee-USBL top-level testbench
+USBL_TB_LISTS := rtl/lv_usbl_top.f $(MACRO_F) dv/checkers/usbl.f dv/tb/lv_usbl_tb.f
+USBL_TB_SOURCES = $(wildcard $(filter-out -% +%,$(shell cat $(USBL_TB_LISTS) 2>/dev/null)))
+
+usbl-tb: $(BUILD)/usbl_tb/Vlv_usbl_tb
+
+$(BUILD)/usbl_tb/Vlv_usbl_tb: $(USBL_TB_LISTS) $(USBL_TB_SOURCES) $(wildcard rtl/*.svh)
+	@mkdir -p $(BUILD)
+	@echo "usbl-tb: building the Levee-USBL top-level testbench"
+	$(VERILATOR_BUILD) --top-module lv_usbl_tb -Mdir $(BUILD)/usbl_tb -o Vlv_usbl_tb \
+		$(addprefix -f ,$(USBL_TB_LISTS)) > $(BUILD)/usbl_tb.log 2>&1 \
+		|| (tail -40 $(BUILD)/usbl_tb.log; exit 1)
+
+# Every self-checking test, built with coverage, its data kept in $(BUILD)/cov/data
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)
 
 # Mutation testing of every unit, each mutant against the test named in its row
 MUTANT_UNITS ?= fpe corr detect assoc ingest ddc regs solve
@@ -116,11 +131,10 @@ formal:
 
 # Cases too long for every run
 test-long:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --long
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --long --build $(BUILD)
 
-# Line and branch coverage of the RTL over the tests
+# Line, branch and cover-point coverage from the data of the last make test
 coverage:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --coverage
 	$(PYTHON) dv/coverage_report.py $(BUILD)/cov
 
 clean:
