@@ -1,0 +1,393 @@
+# Levee-USBL case builder
+
+import argparse
+import json
+import math
+import pathlib
+import struct
+import sys
+
+from . import cases, regmap, timeline, usbl_front, usbl_solve
+
+REPO = pathlib.Path(__file__).resolve().parents[3]
+CASES = REPO / "dv" / "tests" / "cases"
+PREFIX = "usbl_"
+
+BLOCK_ID = 0x4C565553
+VERSION = 0x0001
+CHANNELS = 8
+CODES = 8
+RECORD_DEPTH = 16
+DRAIN_CYCLES = 40000
+DRAIN_WAIT_CYCLES = 5000
+EPOCHS = 16
+
+REG_VERSION = 0x01C
+REG_MARGIN_LIMIT = 0x03C
+REG_ELEM_X = 0x080
+REG_ELEM_Y = 0x0A0
+REG_ELEM_Z = 0x0C0
+REG_SOUND_SPEED = 0x0E0
+REG_APERTURE = 0x0E4
+REG_ARRAY = 0x0E8
+REG_RESIDUAL_LIMIT = 0x0EC
+REG_NORM_LIMIT = 0x0F0
+REG_PHASE_TRIM = 0x140
+
+MASK16 = 0xFFFF
+
+
+def case_names():
+    return sorted(path.stem for path in CASES.glob(f"{PREFIX}*.json"))
+
+
+def load_definition(name):
+    path = CASES / f"{name}.json"
+    if not path.exists():
+        raise FileNotFoundError(f"no case definition {path.name}")
+    return json.loads(path.read_text())
+
+
+def float_bits(value):
+    return int.from_bytes(struct.pack(">f", float(value)), "big")
+
+
+def live_limits(definition):
+    registers = definition.get("registers", {})
+    residual = registers.get("residual_limit")
+    norm = registers.get("norm_limit")
+    return {
+        "residual": usbl_solve.RESIDUAL_LIMIT_DEFAULT if residual is None else float_bits(residual),
+        "norm": usbl_solve.NORM_LIMIT_DEFAULT if norm is None else float_bits(norm),
+    }
+
+
+def bank_writes(write, registers, after):
+    # Write one bank's shadowed registers, ahead of its COMMIT
+    for ch in range(CHANNELS):
+        x, y, z = registers["elements"][ch]
+        write(after, REG_ELEM_X + 4 * ch, x)
+        write(after, REG_ELEM_Y + 4 * ch, y)
+        write(after, REG_ELEM_Z + 4 * ch, z)
+        write(after, REG_PHASE_TRIM + 4 * ch, registers["trim"][ch] & MASK16)
+    write(after, REG_SOUND_SPEED, registers["sound_speed"])
+    write(after, REG_APERTURE, registers["aperture"])
+    write(after, REG_ARRAY, registers["mask"] | int(registers["planar"]) << 8 | int(registers["below"]) << 9)
+
+
+def setup_lines(config, scene, definition, after):
+    # Identify the block, write static and live registers, commit the first bank and run
+    lines = []
+
+    def write(frame, address, value):
+        lines.append(f"{frame} W {address:03x} {value & 0xFFFFFFFF:08x}")
+
+    def read(frame, address, value, mask=0xFFFFFFFF):
+        lines.append(f"{frame} R {address:03x} {value & 0xFFFFFFFF:08x} {mask:08x}")
+
+    read(after, cases.REG_ID, BLOCK_ID)
+    read(after, REG_VERSION, VERSION)
+    write(after, cases.REG_NCO_FWORD, config.nco_fword)
+    write(after, cases.REG_DDC_SHIFT, config.ddc_shift)
+    write(after, cases.REG_W_DET, config.w_det)
+    write(after, cases.REG_HOLDOFF, config.holdoff)
+    write(after, cases.REG_CFAR_ALPHA, config.alpha)
+    write(after, cases.REG_CFAR_FLOOR, config.floor_exp << 16 | config.floor_mant)
+    write(after, cases.REG_GATE_SHIFT, config.gate_shift)
+    write(after, REG_MARGIN_LIMIT, config.margin_limit)
+    limits = live_limits(definition)
+    write(after, REG_RESIDUAL_LIMIT, limits["residual"])
+    write(after, REG_NORM_LIMIT, limits["norm"])
+    for code in range(CODES):
+        if config.code_len[code]:
+            write(after, cases.REG_CODE_LEN + 4 * code, config.code_len[code])
+    for ch in range(CHANNELS):
+        write(after, cases.REG_CABLE_DELAY + 4 * ch, config.cable[ch])
+    for code in range(CODES):
+        chips = config.chips[code]
+        for word in range((len(chips) + 31) // 32):
+            value = 0
+            for bit, chip in enumerate(chips[32 * word:32 * word + 32]):
+                value |= int(chip) << bit
+            write(after, cases.REG_CODE_CHIPS + 64 * code + 4 * word, value)
+
+    bank_writes(write, scene.bank(), after)
+    write(after, cases.REG_CTRL, 2)
+    lines.append(f"{after} P")
+    read(after, cases.REG_STATUS, cases.FIRST_BANK << cases.STATUS_BANK_SHIFT,
+         cases.STATUS_PENDING | cases.STATUS_RUN | 1 << cases.STATUS_BANK_SHIFT | cases.STATUS_EPOCH_MASK)
+    write(after, cases.REG_CODE_EN, config.code_en)
+    write(after, cases.REG_CTRL, 1)
+    read(after, cases.REG_STATUS, cases.STATUS_RUN | config.epoch << cases.STATUS_EPOCH_SHIFT,
+         cases.STATUS_RUN | cases.STATUS_EPOCH_MASK)
+    return lines
+
+
+def apb_script(line, config, scene, definition, frames):
+    lines = []
+
+    def write(after, address, value):
+        lines.append(f"{after} W {address:03x} {value & 0xFFFFFFFF:08x}")
+
+    def read(after, address, value, mask=0xFFFFFFFF):
+        lines.append(f"{after} R {address:03x} {value & 0xFFFFFFFF:08x} {mask:08x}")
+
+    def counters(after, segment):
+        for slot, value in sorted(segment.counters.items()):
+            read(after, cases.REG_COUNTERS + 4 * slot, value)
+
+    records_before = 0
+    beats_before = 0
+    deferred = []
+    for segment in line.segments:
+        start = segment.first
+        if segment.number > 0:
+            # The first accesses after reset check the reset values
+            read(start, cases.REG_ID, BLOCK_ID)
+            read(start, cases.REG_STATUS, 0)
+            read(start, cases.REG_CODE_EN, 0)
+            read(start, cases.REG_W_DET, 384)
+            read(start, cases.REG_HOLDOFF, 2428)
+            read(start, cases.REG_DDC_SHIFT, 17)
+            read(start, REG_MARGIN_LIMIT, usbl_front.MARGIN_LIMIT_DEFAULT)
+            read(start, REG_RESIDUAL_LIMIT, usbl_solve.RESIDUAL_LIMIT_DEFAULT)
+            read(start, REG_NORM_LIMIT, usbl_solve.NORM_LIMIT_DEFAULT)
+            read(start, REG_ELEM_X, 0)
+            read(start, REG_ARRAY, 0)
+        lines.extend(setup_lines(config, scene, definition, start + segment.stopped_frames))
+        run = True
+        epoch = 1
+        for event in segment.events:
+            after = event["frame"]
+            if "wait_records" in event:
+                lines.append(f"{after} D {records_before + int(event['wait_records'])}")
+            if "idle" in event:
+                lines.append(f"{after} I {int(event['idle'])}")
+            if "code_en" in event:
+                write(after, cases.REG_CODE_EN, int(event["code_en"]))
+                read(after, cases.REG_CODE_EN, int(event["code_en"]))
+            if "run" in event:
+                run = bool(int(event["run"]))
+                if run:
+                    epoch = (epoch + 1) % EPOCHS
+                write(after, cases.REG_CTRL, int(run))
+                read(after, cases.REG_STATUS, (cases.STATUS_RUN if run else 0) | epoch << cases.STATUS_EPOCH_SHIFT,
+                     cases.STATUS_RUN | cases.STATUS_EPOCH_MASK)
+            if "commit" in event:
+                bank = event["_bank"]
+                bank_writes(write, bank.registers, after)
+                write(after, cases.REG_CTRL, int(run) | 2)
+                if event["_pending"]:
+                    read(after, cases.REG_STATUS, cases.STATUS_PENDING, cases.STATUS_PENDING)
+                poll = int(event.get("poll_frame", after))
+                freed = event.get("_freed_at")
+                if poll != after and (freed is None or poll < freed + timeline.SOLVE_FRAMES):
+                    raise ValueError(f"the poll at frame {poll} comes before the commit of frame {after} can apply")
+                polled = [f"{poll} P", f"{poll} R {cases.REG_STATUS:03x} {bank.number << cases.STATUS_BANK_SHIFT:08x} "
+                          f"{cases.STATUS_PENDING | 1 << cases.STATUS_BANK_SHIFT:08x}"]
+                if poll == after:
+                    lines.extend(polled)
+                else:
+                    deferred.extend(polled)
+        if segment.number + 1 < len(line.segments):
+            reset = line.resets[segment.number]
+            cut = timeline.cut_beats(reset)
+            if cut:
+                # Let every record but the last leave, then reset once the sink has taken part of the last
+                if not segment.records:
+                    raise ValueError(f"the reset at frame {segment.end} cuts a record, but its segment gives none")
+                whole = len(segment.records) - 1
+                lines.append(f"{segment.end} D {records_before + whole}")
+                lines.append(f"{segment.end} I {usbl_solve.T_UFIX + DRAIN_WAIT_CYCLES}")
+                counters(segment.end, segment)
+                beats_before += whole * usbl_solve.BEATS + cut
+                records_before += whole
+                lines.append(f"{segment.end} B {beats_before} {int(reset['reset'])} "
+                             f"{int(reset.get('offer_frames', 0))}")
+                continue
+            records_before += len(segment.records)
+            beats_before += len(segment.records) * usbl_solve.BEATS
+            if reset.get("drain", True):
+                lines.append(f"{segment.end} D {records_before}")
+                lines.append(f"{segment.end} I {DRAIN_WAIT_CYCLES}")
+                counters(segment.end, segment)
+            elif segment.records:
+                raise ValueError(f"the reset at frame {segment.end} does not wait for the pipeline to drain, "
+                                 "so its segment must give no record")
+            elif int(reset.get("delay", 0)):
+                lines.append(f"{segment.end} I {int(reset['delay'])}")
+            lines.append(f"{segment.end} X {int(reset['reset'])} {int(reset.get('offer_frames', 0))}")
+        else:
+            counters(frames, segment)
+    return regmap.merge_lines(lines, deferred)
+
+
+def solve_bank(bank):
+    return usbl_solve.Bank(bank.number, bank.registers["elements"], bank.registers["sound_speed"],
+                           bank.registers["mask"], bank.registers["planar"], bank.registers["below"],
+                           bank.registers["trim"], bank.registers["aperture"])
+
+
+def job_entry(job, bank, config, limits):
+    # Keep what the direction solve reads, so the checker can step the program again
+    keys = ("code", "ref_ch", "mask", "count", "fine", "aborted", "gap", "few", "duplicate", "overflow", "margin",
+            "position", "segment", "t_ref")
+    entry = {key: job[key] for key in keys}
+    entry.update({"bank": bank.number, "bank_values": bank.to_dict(), "nco_fword": config.nco_fword,
+                  "limits": limits, "arrival_mask": job["arrival_mask"], "phase": job["phase"], "dt": job["dt"]})
+    return entry
+
+
+def late_records(definition):
+    # With the sink stalled, the queue fills and the next finished record finds it full
+    if definition.get("late_from_stall"):
+        return {RECORD_DEPTH}
+    return {int(number) for number in definition.get("late_records", [])}
+
+
+def float64_references(definition, result, entries):
+    # Take the float64 model of the same algorithm on the same samples, where the front end gives one
+    reference = getattr(usbl_front, "float64_reference", None)
+    if reference is None or not definition.get("float_reference"):
+        return None
+    return reference(definition, result, entries)
+
+
+def build(name, out_dir):
+    definition = load_definition(name)
+    out = pathlib.Path(out_dir)
+    out.mkdir(parents=True, exist_ok=True)
+
+    result = usbl_front.model_case(definition)
+    scene = result["scene"]
+    config = result["config"]
+    line = result["timeline"]
+    frames = result["frames"]
+    limits = live_limits(definition)
+    late = late_records(definition)
+
+    # Solve every job, segment by segment, as the direction solve and the record queue would
+    print(f"solving {len(result['jobs'])} jobs", flush=True)
+    all_records = []
+    jobs_out = []
+    entries_all = []
+    for segment in line.segments:
+        segment.records = []
+        for number, job in enumerate(job for job in result["jobs"] if job["segment"] == segment.number):
+            bank = solve_bank(job["geometry"])
+            entry = usbl_solve.build_record(job, bank, config.nco_fword, limits, number in late)
+            segment.records.append(entry)
+            entries_all.append(entry)
+            jobs_out.append(job_entry(job, bank, config, limits))
+            names = "|".join(usbl_solve.status_names(entry["status"]))
+            print(f"  job {len(jobs_out) - 1} code {job['code']} bank {bank.number} closed at frame "
+                  f"{job['position']}: {names}", flush=True)
+        segment.counters = timeline.segment_counters(segment)
+        all_records.append([usbl_solve.pack(entry, sequence) for sequence, entry in enumerate(segment.records)])
+
+    # Keep only the beats that the sink takes of a record cut by a reset
+    cuts = []
+    offered = 0
+    taken = 0
+    for segment in line.segments:
+        offered += len(segment.records)
+        taken += len(segment.records) * usbl_solve.BEATS
+        if segment.number + 1 < len(line.segments):
+            beats = timeline.cut_beats(line.resets[segment.number])
+            if beats:
+                all_records[segment.number][-1] = all_records[segment.number][-1][:beats]
+                taken += beats - usbl_solve.BEATS
+                cuts.append({"record": offered - 1, "beats": beats, "taken": taken})
+                print(f"  record {offered - 1} cut by the reset at frame {segment.end} after {beats} beats", flush=True)
+
+    cases.write_frames(out / "frames.hex", result["indices"], result["samples"])
+    lines = apb_script(line, config, scene, definition, frames)
+    (out / "apb.txt").write_text("\n".join(lines) + "\n")
+    beats = [entry for group in all_records for entry in group]
+    with open(out / "expected.hex", "w") as handle:
+        for record_beats in beats:
+            for beat in record_beats:
+                handle.write(f"{beat:016x}\n")
+    (out / "jobs.json").write_text(json.dumps(jobs_out))
+    whole = [entry for entry in beats if len(entry) == usbl_solve.BEATS]
+
+    settings = [
+        ("frames", frames),
+        ("records", len(whole)),
+        ("pacing", definition.get("pacing", "fast")),
+        ("drain_cycles", int(definition.get("drain_cycles", DRAIN_CYCLES))),
+        ("sink_ready_pct", int(definition.get("sink_ready_pct", 100))),
+        ("seed", scene.seed),
+    ]
+    for start, length in definition.get("sink_stall", []):
+        settings.append(("sink_stall", f"{int(start)} {int(length)}"))
+    for cut in cuts:
+        settings.append(("reset_cut", cut["taken"]))
+    (out / "case.txt").write_text("".join(f"{key} {value}\n" for key, value in settings))
+
+    truth = scene.truth()
+    (out / "truth.json").write_text(json.dumps({"pings": truth}, indent=1))
+    expect = dict({"status": ["VALID"]}, **definition.get("expect", {}))
+    model = {
+        "case": name,
+        "carrier_hz": scene.carrier_hz,
+        "channels": CHANNELS,
+        "expect": expect,
+        "t_ufix": usbl_solve.T_UFIX,
+        "real_pacing": definition.get("pacing") == "real",
+        "segments": [len(segment.records) - bool(timeline.cut_beats(reset))
+                     for segment, reset in zip(line.segments, line.resets + [{}])],
+        "records": [usbl_solve.unpack(entry) for entry in whole],
+    }
+    if cuts:
+        model["cuts"] = cuts
+    reference = float64_references(definition, result, entries_all)
+    if reference is not None:
+        model["float64"] = reference
+    elif definition.get("float_reference"):
+        raise ValueError("the case asks for the float64 model, which the front-end model does not give")
+    (out / "model.json").write_text(json.dumps(model, indent=1))
+
+    # Print the model's own figures against the truth
+    figures(model, truth, entries_all)
+    print(f"wrote {out}: {frames} frames, {len(whole)} whole records and {len(cuts)} cut", flush=True)
+    return 0
+
+
+def figures(model, pings, entries):
+    from . import usbl_check
+    worst_fine = 0.0
+    worst_angle = 0.0
+    slips = 0
+    for entry in entries:
+        ping = usbl_check.nearest_ping(pings, entry)
+        if ping is None:
+            continue
+        errors = usbl_check.fine_error(entry, ping, model["carrier_hz"])
+        slips += sum(1 for error in errors.values() if round(error) != 0)
+        worst_fine = max([worst_fine] + [abs(error) for error in errors.values()])
+        if entry["status"] & 1:
+            worst_angle = max(worst_angle, usbl_solve.angle_deg(usbl_solve.direction_of(entry), ping["direction"]))
+    if not math.isfinite(worst_angle):
+        worst_angle = float("inf")
+    print(f"model worst F error {worst_fine:.6f} cycles, {slips} wrong integers, worst direction error "
+          f"{worst_angle:.5f} deg", flush=True)
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Build a Levee-USBL case folder from its definition.")
+    parser.add_argument("--case", help="case name, a file in dv/tests/cases without .json")
+    parser.add_argument("--out", help="output folder")
+    parser.add_argument("--list", action="store_true", help="print the case names")
+    args = parser.parse_args(argv)
+    if args.list:
+        for name in case_names():
+            print(name)
+        return 0
+    if not args.case or not args.out:
+        parser.error("--case and --out are required")
+    return build(args.case, args.out)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
