@@ -245,12 +245,24 @@ def late_records(definition):
     return {int(number) for number in definition.get("late_records", [])}
 
 
-def float64_references(definition, result, entries):
-    # Take the float64 model of the same algorithm on the same samples, where the front end gives one
-    reference = getattr(usbl_front, "float64_reference", None)
-    if reference is None or not definition.get("float_reference"):
+def plain(value):
+    # Turn NumPy values into what JSON can hold
+    if isinstance(value, dict):
+        return {key: plain(item) for key, item in value.items()}
+    if isinstance(value, (list, tuple)):
+        return [plain(item) for item in value]
+    if hasattr(value, "tolist"):
+        return value.tolist()
+    return value
+
+
+def float64_references(definition, result):
+    # Run the float64 model of the same algorithm on the same samples, one entry per ping
+    if not definition.get("float_reference"):
         return None
-    return reference(definition, result, entries)
+    from . import usbl_float
+    print("running the float64 model", flush=True)
+    return plain(usbl_float.reference(result))
 
 
 def build(name, out_dir):
@@ -341,11 +353,9 @@ def build(name, out_dir):
     }
     if cuts:
         model["cuts"] = cuts
-    reference = float64_references(definition, result, entries_all)
+    reference = float64_references(definition, result)
     if reference is not None:
         model["float64"] = reference
-    elif definition.get("float_reference"):
-        raise ValueError("the case asks for the float64 model, which the front-end model does not give")
     (out / "model.json").write_text(json.dumps(model, indent=1))
 
     # Print the model's own figures against the truth

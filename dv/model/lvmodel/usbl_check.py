@@ -335,50 +335,57 @@ def check_truth(tally, model, entries, pings):
 
 
 def check_float64(tally, model, entries, pings):
-    # Compare the block's direction and integers with the float64 model on the same samples
+    # Compare the block's direction and integers with the float64 model on the same samples, ping by ping
     reference = model.get("float64")
     expect = model["expect"]
-    if not reference:
+    if reference is None:
+        if expect.get("rms_ratio") is not None or expect.get("slips_not_above_float64"):
+            tally.check(False, "model.json holds no float64 model to compare with (limit 1 model)", kind="float64")
         return
     print("records against the float64 model", flush=True)
     carrier = model["carrier_hz"]
     block_angles, float_angles = [], []
-    block_slips = float_slips = elements = 0
+    block_slips = float_slips = elements = float_elements = 0
     for number, entry in enumerate(entries):
-        if number >= len(reference) or reference[number] is None:
-            continue
         ping = nearest_ping(pings, entry)
-        if ping is None:
+        if ping is None or ping["ping"] >= len(reference):
             continue
-        ours = reference[number]
+        ours = reference[ping["ping"]]
         errors = fine_error(entry, ping, carrier)
-        block_slips += sum(1 for error in errors.values() if round(error) != 0)
+        slipped = sum(1 for error in errors.values() if round(error) != 0)
+        block_slips += slipped
         elements += len(errors)
-        truth = true_fine(ping, ours.get("ref_ch", entry["ref_ch"]), carrier)
-        float_slips += sum(1 for ch, value in enumerate(ours.get("fine", []))
-                           if value is not None and ch != ours.get("ref_ch", entry["ref_ch"])
-                           and round(value - truth[ch]) != 0)
-        if entry["status"] & 1 and ours.get("u") is not None:
-            block_angles.append(usbl_solve.angle_deg(usbl_solve.direction_of(entry), ping["direction"]))
-            float_angles.append(usbl_solve.angle_deg(ours["u"], ping["direction"]))
-        figure = ours.get("u")
-        if figure is not None and entry["status"] & 1:
-            print(f"  record {number}: block {block_angles[-1]:.5f} deg, float64 {float_angles[-1]:.5f} deg from the "
-                  "true direction", flush=True)
+        if ours is None:
+            print(f"  record {number}: ping {ping['ping']} has no float64 result", flush=True)
+            continue
+        float_slips += int(ours.get("slips", 0))
+        float_elements += max(0, int(ours.get("count", 0)) - 1)
+        block_angle = None
+        if entry["status"] & 1:
+            block_angle = usbl_solve.angle_deg(usbl_solve.direction_of(entry), ping["direction"])
+        float_angle = ours.get("direction_error_deg")
+        if block_angle is not None and float_angle is not None and math.isfinite(float_angle):
+            block_angles.append(block_angle)
+            float_angles.append(float_angle)
+        shown_block = "none" if block_angle is None else f"{block_angle:.5f} deg"
+        shown_float = "none" if float_angle is None else f"{float_angle:.5f} deg"
+        print(f"  record {number} ping {ping['ping']}: direction error block {shown_block}, float64 {shown_float}; "
+              f"slips block {slipped}, float64 {ours.get('slips')}", flush=True)
     if block_angles:
         block_rms = math.sqrt(sum(a * a for a in block_angles) / len(block_angles))
         float_rms = math.sqrt(sum(a * a for a in float_angles) / len(float_angles))
         print(f"measured rms direction error {block_rms:.5f} deg in the block, {float_rms:.5f} deg in the float64 "
-              f"model over {len(block_angles)} records", flush=True)
+              f"model over {len(block_angles)} pings", flush=True)
         limit = expect.get("rms_ratio")
         if limit is not None:
             ratio = block_rms / float_rms if float_rms > 0 else (1.0 if block_rms == 0 else float("inf"))
             tally.check(ratio <= limit, f"rms direction error ratio block to float64 {ratio:.3f} (limit {limit})",
                         kind="rms_ratio")
     elif expect.get("rms_ratio") is not None:
-        tally.check(False, "no VALID record to compare with the float64 model (limit 1 record)", kind="rms_ratio")
-    print(f"measured slipped integers {block_slips} in the block, {float_slips} in the float64 model over "
-          f"{elements} elements", flush=True)
+        tally.check(False, "no ping with a direction in both the block and the float64 model (limit 1 ping)",
+                    kind="rms_ratio")
+    print(f"measured slipped integers {block_slips} of {elements} elements in the block, {float_slips} of "
+          f"{float_elements} in the float64 model", flush=True)
     if expect.get("slips_not_above_float64"):
         tally.check(block_slips <= float_slips, f"block slips {block_slips} integers, the float64 model "
                     f"{float_slips} (limit {float_slips})", kind="slips")
