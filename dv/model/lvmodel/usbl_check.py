@@ -485,6 +485,13 @@ def main(argv=None):
             tally.check(entry["status"] == usbl_solve.status_word(want["status"]),
                         f"record {number} status {'|'.join(names) or 'none'}, expected {'|'.join(want['status'])}",
                         kind="status")
+        # Bits that the specification fixes, where the rest depend on the arithmetic of the solve
+        for name in want.get("status_has", []):
+            tally.check(name in names, f"record {number} status {'|'.join(names) or 'none'} holds {name}",
+                        kind="status")
+        for name in want.get("status_lacks", []):
+            tally.check(name not in names, f"record {number} status {'|'.join(names) or 'none'} lacks {name}",
+                        kind="status")
         tally.check(entry["sequence"] == expected_sequence(model, number),
                     f"record {number} sequence number {entry['sequence']}", kind="sequence")
         if "bank" in want:
