@@ -228,6 +228,16 @@ def solve_bank(bank):
                            bank.registers["trim"], bank.registers["aperture"])
 
 
+def trim_counters(segment, frames):
+    # Count only the frames that the case sends, because the model ran past the trimmed end
+    positions = segment.front.positions
+    ingest = segment.front.ingest
+    for slot, values in ((cases.CNT_FRAMES, ingest.source), (cases.CNT_GAPS, ingest.gaps),
+                         (cases.CNT_STALE, ingest.stale), (cases.CNT_WRAPS, ingest.wraps)):
+        if slot in segment.counters:
+            segment.counters[slot] = sum(1 for local in values if positions[local] < frames)
+
+
 def job_entry(job, bank, config, limits):
     # Keep what the direction solve reads, so the checker can step the program again
     keys = ("code", "ref_ch", "mask", "count", "fine", "aborted", "gap", "few", "duplicate", "overflow", "margin",
@@ -295,6 +305,8 @@ def build(name, out_dir):
             print(f"  job {len(jobs_out) - 1} code {job['code']} bank {bank.number} closed at frame "
                   f"{job['position']}: {names}", flush=True)
         segment.counters = timeline.segment_counters(segment)
+        if segment.number + 1 == len(line.segments):
+            trim_counters(segment, frames)
         all_records.append([usbl_solve.pack(entry, sequence) for sequence, entry in enumerate(segment.records)])
 
     # Keep only the beats that the sink takes of a record cut by a reset

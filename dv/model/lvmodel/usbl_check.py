@@ -205,35 +205,38 @@ def check_trace(tally, folder, jobs, timing):
 
 
 def check_latency(tally, jobs, sim, timing, offered):
-    """Checks that each record is offered exactly T_UFIX cycles after its job's handshake on the job link."""
+    """Checks that each record is offered exactly T_UFIX cycles after association queued its job."""
     print("latency from the window close to the first beat", flush=True)
-    closes = timing.closes
+    pushes = timing.pushes
     offers = sim.get("first_offer_cycle", [])
     last_beats = sim.get("last_beat_cycle", [])
-    tally.check(len(closes) == len(jobs), f"{len(closes)} windows closed, {len(jobs)} in the model", kind="latency")
-    wrong = [number for number, (job, close) in enumerate(zip(jobs, closes))
-             if job["code"] != close["code"] or job["aborted"] != close["aborted"]]
-    tally.check(not wrong, "every closed job has the model's code and ABORTED flag" if not wrong else
-                f"job {wrong[0]} closed as code {closes[wrong[0]]['code']} aborted {closes[wrong[0]]['aborted']}, "
+    tally.check(len(pushes) == len(jobs), f"{len(pushes)} jobs queued by association, {len(jobs)} in the model",
+                kind="latency")
+    tally.check(len(timing.closes) == len(jobs), f"{len(timing.closes)} jobs taken from the association queue, "
+                f"{len(jobs)} in the model", kind="latency")
+    wrong = [number for number, (job, push) in enumerate(zip(jobs, pushes))
+             if job["code"] != push["code"] or job["aborted"] != push["aborted"]]
+    tally.check(not wrong, "every queued job has the model's code and ABORTED flag" if not wrong else
+                f"job {wrong[0]} queued as code {pushes[wrong[0]]['code']} aborted {pushes[wrong[0]]['aborted']}, "
                 f"the model has code {jobs[wrong[0]]['code']} aborted {jobs[wrong[0]]['aborted']}", kind="latency")
 
-    # Compare the close stamp that each job carries with its handshake
+    # Compare the close stamp that each job carries with its push, and show the wait in the queue
     stamps = sim.get("close_cycle", [])
-    differ = [number for number, (stamp, close) in enumerate(zip(stamps, closes)) if stamp != close["cycle"] % 2**32]
-    if stamps:
-        spread = [close["cycle"] - stamp for stamp, close in zip(stamps, closes)]
-        print(f"measured job close stamp to handshake {min(spread)} to {max(spread)} cycles", flush=True)
-    tally.check(not differ, "every job's close stamp is its handshake cycle" if not differ else
-                f"job {differ[0]} carries close stamp {stamps[differ[0]]}, handshake at {closes[differ[0]]['cycle']} "
-                f"({len(differ)} jobs)", kind="latency")
+    differ = [number for number, (stamp, push) in enumerate(zip(stamps, pushes)) if stamp != push["cycle"] % 2**32]
+    tally.check(not differ and len(stamps) == len(pushes), "every job's close stamp is the cycle of its push"
+                if not differ else f"job {differ[0]} carries close stamp {stamps[differ[0]]}, pushed at "
+                f"{pushes[differ[0]]['cycle']} ({len(differ)} jobs)", kind="latency")
+    waits = [close["cycle"] - push["cycle"] for push, close in zip(pushes, timing.closes)]
+    if waits:
+        print(f"measured push to handshake on the job link {min(waits)} to {max(waits)} cycles", flush=True)
 
-    count = min(len(closes), len(offers))
+    count = min(len(pushes), len(offers))
     spans = []
     held = False
     for number in range(count):
-        due = closes[number]["cycle"] + usbl_solve.T_UFIX
+        due = pushes[number]["cycle"] + usbl_solve.T_UFIX
         offer = offers[number]
-        same = number > 0 and closes[number - 1]["segment"] == closes[number]["segment"]
+        same = number > 0 and pushes[number - 1]["segment"] == pushes[number]["segment"]
         previous = last_beats[number - 1] if same and number <= len(last_beats) else None
         entry = offered[number] if number < len(offered) else None
         late = bool(entry and entry["status"] >> usbl_solve.STATUS_BITS["LATE"] & 1)
@@ -246,7 +249,7 @@ def check_latency(tally, jobs, sim, timing, offered):
             tally.check(offer == previous + 1, f"record {number} offered {offer - due} cycles after its time, the "
                         "cycle after the sink took the record before", kind="latency")
         else:
-            spans.append(offer - closes[number]["cycle"])
+            spans.append(offer - pushes[number]["cycle"])
             tally.check(offer == due, f"record {number} offered {spans[-1]} cycles after its close "
                         f"(limit {usbl_solve.T_UFIX})", kind="latency")
     if spans:
@@ -291,6 +294,7 @@ def check_truth(tally, model, entries, pings):
     print("records against the plane-wave truth", flush=True)
     worst_fine = 0.0
     worst_angle = 0.0
+    worst_arrival = 0.0
     wrong_integers = 0
     elements = 0
     angles = []
@@ -303,6 +307,8 @@ def check_truth(tally, model, entries, pings):
         if want.get("mask") is not None:
             tally.check(entry["mask"] == want["mask"], f"record {number} element mask {entry['mask']:02x}, "
                         f"expected {want['mask']:02x}", kind="mask")
+        arrival_us = signal.tag_error(entry["t_ref"], ping["arrival"][entry["ref_ch"]]) / RATE * 1e6
+        worst_arrival = max(worst_arrival, abs(arrival_us))
         errors = fine_error(entry, ping, carrier)
         slips = [ch for ch, error in errors.items() if round(error) != 0]
         elements += len(errors)
@@ -327,6 +333,7 @@ def check_truth(tally, model, entries, pings):
                         f"{'|'.join(usbl_solve.status_names(entry['status']))} (limit VALID)", kind="direction")
     print(f"measured worst F error {worst_fine:.6f} cycles over {elements} elements, {wrong_integers} wrong "
           f"integers", flush=True)
+    print(f"measured worst reference arrival error {worst_arrival:.3f} us", flush=True)
     if angles:
         rms = math.sqrt(sum(a * a for a in angles) / len(angles))
         print(f"measured direction error worst {worst_angle:.5f} deg, rms {rms:.5f} deg over {len(angles)} records",
