@@ -1,11 +1,13 @@
 // Job queue push monitor
 
-module lv_tb_queue (
+module lv_tb_queue #(
+    parameter type header_t = lv_pkg::job_t
+) (
     input logic clk,
     input logic rst_n,
     input logic push,
     // verilator lint_off UNUSEDSIGNAL
-    input lv_pkg::job_t header
+    input header_t header
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -16,7 +18,10 @@ module lv_tb_queue (
 
 endmodule
 
-bind lv_assoc_queue lv_tb_queue u_tb_queue (
+// Take the header type from the queue, because the phase build of association queues a wider job
+bind lv_assoc_queue lv_tb_queue #(
+    .header_t(type(header))
+) u_tb_queue (
     .clk   (clk),
     .rst_n (rst_n),
     .push  (push),
