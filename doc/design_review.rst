@@ -289,3 +289,45 @@ the operation list before it was acted on.
      - low
      - The solver specification says so. ``make solver-check`` also judges every VALID fix against the target, so a wrong path in either solve is seen.
      - ``make solver-check``
+
+Levee-USBL review
+-----------------
+
+The plan of the companion was reviewed once before design work by one
+reviewer who had only the requirements, the Levee-TDOA plan and specification
+and the companion's plan. The reviewer worked ordinary operation, the limits
+and the budgets through it, and found that the signs, the units, the
+plane-wave relation, T_DIR, T_UFIX, the unwrap at 0 dB and the growth of the
+detector state close. The four faults below were fixed in the plan before any
+RTL was written. The Levee-USBL cases are part of ``make test`` as
+``top_usbl_*``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - U1
+     - A 0.5 m tetrahedron with a distant source along one edge puts the far element 64.0 samples behind the first, exactly at the association window W = 64. On about half the fractional delays it falls outside the window and the record is FEW, and with the true sound speed 0.7 % below the register it is dropped on every ping.
+     - high
+     - The phase build of association widens the window to ``W + W/16 + 2`` samples (datapath specification, Association window).
+     - ``top_usbl_endfire``: a 0.5 m array, the source along its longest baseline, the true sound speed 1 % off the register
+   * - U2
+     - A square of four elements with one apex 40 mm above it, 32 kHz, source 54 degrees from the axis. A one-cycle slip on the apex moves the fix to its mirror through the plane, about 72 degrees off, with residual 0 and ``|v| = 1``, so the record is VALID with no flag. The apex alone spans z, so its leverage is 1.
+     - high
+     - Only arrays that stay solvable with any one element removed are promised a flag. The datapath specification (Limits) states that a slip on element k raises the root sum of squares of the residuals by ``sqrt(1 - h_kk)`` cycles, and gives the apex case as unflagged.
+     - ``top_usbl_slip_each`` (a slip forced on each element of a redundant array, each flagged); ``top_usbl_apex`` (specified as unflagged, record bit-exact with the model); ``make usbl-limits-study``
+   * - U3
+     - A hard-switched ping with its chip edges at carrier peaks, 18 kHz: the time stays within 0.11 us, but the peak phase moves by up to 0.0026 turn across fractional delays, so F_i is off by up to 0.005 cycle, five times the target.
+     - high
+     - The companion assumes band-limited pings only (interface specification, Ping), and the datapath specification (Limits) gives the hard-switched phase error.
+     - ``top_usbl_switched_18k`` against the float64 model; ``make usbl-limits-study``
+   * - U4
+     - The echo of the requirements at 255 chips turns each element's phase by up to 0.0096 turn through its sidelobe on the direct peak, and at 511 chips its time error of up to 18.4 us exceeds the 15.6 us half cycle at 32 kHz, so integers slip. The plan had said only paths within one chip bend the phase.
+     - medium
+     - The stated limit covers any path whose sidelobe reaches the direct peak, with the ``asin(s)`` phase bound and the time figures of the Levee-TDOA multipath study (datapath specification, Limits).
+     - ``top_usbl_echo_63`` and ``top_usbl_echo_255`` against the float64 model; ``make usbl-limits-study``
