@@ -33,8 +33,12 @@ SYNTH_SDC := syn/lv_top.sdc
 all: lint elab test
 
 # Lint both tops at both parameter sets
+# Verilator reads rtl/lv_usbl_top.vlt for lv_usbl_top, which waives UNUSEDPARAM
+# for the Levee-TDOA solver and record constants of lv_pkg by name, because
+# the Levee-USBL build does not use them.
 USBL_TOP := lv_usbl_top
 USBL_F := rtl/lv_usbl_top.f
+USBL_WAIVERS := rtl/lv_usbl_top.vlt
 
 lint:
 	@echo "lint: verilator -Wall, lv_top full size"
@@ -46,9 +50,10 @@ lint:
 	@echo "lint: slang, lv_top proof size"
 	slang --top lv_top -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(RTL_F) -f $(MACRO_F) -q
 	@echo "lint: verilator -Wall, $(USBL_TOP) full size"
-	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) -f $(USBL_F) -f $(MACRO_F)
+	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) $(USBL_WAIVERS) -f $(USBL_F) -f $(MACRO_F)
 	@echo "lint: verilator -Wall, $(USBL_TOP) proof size"
-	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) $(PROOF_PARAMS) -f $(USBL_F) -f $(MACRO_F)
+	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) $(PROOF_PARAMS) $(USBL_WAIVERS) -f $(USBL_F) \
+		-f $(MACRO_F)
 	@echo "lint: slang, $(USBL_TOP) full size"
 	slang --top $(USBL_TOP) -f $(USBL_F) -f $(MACRO_F) -q
 	@echo "lint: slang, $(USBL_TOP) proof size"
@@ -306,15 +311,19 @@ unit-cordic:
 		> $(BUILD)/cordic/build.log 2>&1 || (tail -30 $(BUILD)/cordic/build.log; exit 1)
 	$(BUILD)/cordic/obj/Vtb +vectors=$(BUILD)/cordic/vectors.txt +verilator+rand+reset+2 \
 		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic.dat)
-	@echo "cordic: detector phase build, full size"
-	@mkdir -p $(BUILD)/cordic/detect
-	$(PYTHON) dv/unit/detect/detect_cases.py --out $(BUILD)/cordic/detect
-	$(VERILATOR_BUILD) --top-module lv_detect_tb -Mdir $(BUILD)/cordic/detect/obj -o Vtb -GPHASE=1 \
-		$(DETECT_SOURCES) > $(BUILD)/cordic/detect/build.log 2>&1 \
-		|| (tail -30 $(BUILD)/cordic/detect/build.log; exit 1)
-	$(BUILD)/cordic/detect/obj/Vtb +stim=$(BUILD)/cordic/detect/stim.txt \
-		+expect=$(BUILD)/cordic/detect/expect.txt +verilator+rand+reset+2 \
-		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic_detect.dat)
+	@for size in full proof; do \
+		out=$(BUILD)/cordic/detect_$$size; \
+		sizes=$$([ $$size = proof ] && echo "-GN_CH=2 -GN_CODES=2"); \
+		echo "cordic: detector phase build, $$size size"; \
+		mkdir -p $$out; \
+		$(PYTHON) dv/unit/detect/detect_cases.py --out $$out \
+			$$([ $$size = proof ] && echo "--n-ch 2 --n-codes 2") || exit 1; \
+		$(VERILATOR_BUILD) --top-module lv_detect_tb -Mdir $$out/obj -o Vtb -GPHASE=1 $$sizes \
+			$(DETECT_SOURCES) > $$out/build.log 2>&1 || { tail -30 $$out/build.log; exit 1; }; \
+		$$out/obj/Vtb +stim=$$out/stim.txt +expect=$$out/expect.txt +verilator+rand+reset+2 \
+			$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic_detect_$$size.dat) \
+			|| exit 1; \
+	done
 
 # Unwrap unit, full and proof size, against the unwrap model
 .PHONY: unit-unwrap unit-unwrap-full unit-unwrap-proof
@@ -351,3 +360,22 @@ unit-dir:
 
 unit-dir-program:
 	$(PYTHON) dv/unit/dir/dir_program.py --arrays 4000 --jobs $(JOBS)
+
+# Levee-USBL limits study
+.PHONY: usbl-limits-study
+usbl-limits-study:
+	@mkdir -p $(BUILD)
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.usbl_limits --jobs 4 --out $(BUILD)/usbl_limits.json
+
+# Association unit, phase build
+.PHONY: unit-assoc-phase unit-assoc-phase-full unit-assoc-phase-proof
+unit-assoc-phase: unit-assoc-phase-full unit-assoc-phase-proof
+
+unit-assoc-phase-full unit-assoc-phase-proof: unit-assoc-phase-%:
+	@mkdir -p $(BUILD)/assoc_phase/$*
+	$(VERILATOR_BUILD) --top-module lv_assoc_phase_tb -Mdir $(BUILD)/assoc_phase/$* -o Vtb \
+		$(if $(filter proof,$*),-GN_CH=2 -GN_CODES=2,-GN_CH=8 -GN_CODES=8) \
+		-f dv/unit/assoc/lv_assoc_phase_tb.f > $(BUILD)/assoc_phase/$*/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/assoc_phase/$*/build.log; exit 1)
+	$(BUILD)/assoc_phase/$*/Vtb +verilator+rand+reset+2 \
+		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/assoc_phase_$*.dat)
