@@ -103,13 +103,18 @@ TOPS = {
 }
 
 # Tests started ahead of the rest because they take the longest
-FIRST = ["top_ping_511", "top_multipath_255", "top_sweep_127", "top_snr_0db", "top_sweep_63"]
+FIRST = ["top_ping_511", "top_usbl_ping_511", "top_multipath_255", "top_sweep_127", "top_snr_0db",
+         "top_sweep_63", "top_usbl_snr_0db", "top_usbl_snr_slip", "top_usbl_sweep_3d_18k",
+         "top_usbl_sweep_3d_25k", "top_usbl_sweep_3d_32k", "top_usbl_sweep_planar_18k",
+         "top_usbl_sweep_planar_25k", "top_usbl_sweep_planar_32k"]
 
 # Tests that run in the plain build when coverage is collected, with the reason
 PLAIN_BUILD = {
     "top_ping_511": "its 134 million cycles take about 1,700 s in the plain build, and coverage made "
                     "top_ping_63 2.3 times slower (312 s of CPU time against 135 s), which would take "
                     "this case past the 3,000 s time-out of a test",
+    "top_usbl_ping_511": "its 106 million cycles take about 1,200 s in the plain build, and coverage at "
+                         "2.3 times that would bring it near the 3,000 s time-out of a test",
 }
 
 # Tests that run no simulation, so they leave no coverage data, with the reason
