@@ -268,7 +268,7 @@ def main():
     seen = {ROOT / row[0] for row in companion_rows}
     for path in sorted(path for path in rtl.rglob("*.sv*") if is_companion(path.resolve())):
         if path.resolve() not in seen and "sim" not in path.relative_to(rtl).parts:
-            print(f"{str(path.relative_to(ROOT)):40s} {'no data':>14s}")
+            print(f"{str(path.relative_to(ROOT)):40s} {'not in the data':>16s}")
     if companion_rows:
         print(f"measured line coverage {percent(companion[0], companion[1]):.1f}% of {companion[1]} "
               f"lines, branch coverage {percent(companion[2], companion[3]):.1f}% of {companion[3]} "
