@@ -32,6 +32,7 @@ UNIT_TESTS = {
     "unit_detect_proof": ["make --no-print-directory unit-detect-proof JOBS=2"],
     "unit_assoc_full": ["make --no-print-directory unit-assoc-full JOBS=2"],
     "unit_assoc_proof": ["make --no-print-directory unit-assoc-proof JOBS=2"],
+    "unit_assoc_phase": ["make --no-print-directory unit-assoc-phase JOBS=2"],
     "unit_solver_program": ["make --no-print-directory unit-solver-program"],
     "unit_solve": ["make --no-print-directory unit-solve JOBS=2"],
     "tables": ["make --no-print-directory check-tables"],
