@@ -147,6 +147,15 @@ def usbl_cases():
     return regular, long_cases, notes
 
 
+# The companion's top-level cases run in the plain build. Its coverage is not
+# judged yet, the shared units' phase builds are covered by their unit benches,
+# and coverage would more than double the largest share of the suite's time.
+USBL_PLAIN_REASON = ("it is a Levee-USBL top-level case, whose coverage is not judged yet, and coverage "
+                     "would make it about 2.3 times slower")
+for _case in usbl_cases()[0]:
+    PLAIN_BUILD.setdefault(f"top_{_case}", USBL_PLAIN_REASON)
+
+
 def usbl_seed(case):
     # Take the seed from the case name, so that adding a case leaves the others' seeds alone
     return zlib.crc32(case.encode()) % 1000000 + 1
@@ -401,9 +410,12 @@ def main():
     if coverage:
         print(f"collecting line, branch and cover-point coverage in {shown(data)}", flush=True)
         prepare_data(data, tests, whole_suite)
-        for name, reason in PLAIN_BUILD.items():
-            if name in tests:
-                print(f"{name} runs in the plain build without coverage, because {reason}", flush=True)
+        for reason in dict.fromkeys(PLAIN_BUILD.values()):
+            names = [name for name in tests if PLAIN_BUILD.get(name) == reason]
+            if names:
+                shown_names = names[0] if len(names) == 1 else f"{len(names)} tests ({' '.join(names)})"
+                print(f"{shown_names} run in the plain build without coverage, because {reason}",
+                      flush=True)
     elif args.long:
         print("running the long cases in the plain build, without coverage", flush=True)
     else:
