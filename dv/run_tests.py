@@ -413,8 +413,9 @@ def main():
         for reason in dict.fromkeys(PLAIN_BUILD.values()):
             names = [name for name in tests if PLAIN_BUILD.get(name) == reason]
             if names:
-                shown_names = names[0] if len(names) == 1 else f"{len(names)} tests ({' '.join(names)})"
-                print(f"{shown_names} run in the plain build without coverage, because {reason}",
+                shown_names = (f"{names[0]} runs" if len(names) == 1
+                               else f"{len(names)} tests ({' '.join(names)}) run")
+                print(f"{shown_names} in the plain build without coverage, because {reason}",
                       flush=True)
     elif args.long:
         print("running the long cases in the plain build, without coverage", flush=True)
