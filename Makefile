@@ -184,6 +184,7 @@ multipath-study:
 check-tables:
 	@mkdir -p $(BUILD)/tables
 	$(PYTHON) scripts/gen_ddc_tables.py --check
+	$(PYTHON) scripts/gen_cordic_table.py --check
 	$(PYTHON) scripts/lv_asm.py --rom $(BUILD)/tables/lv_solve_rom.svh
 	cmp $(BUILD)/tables/lv_solve_rom.svh rtl/lv_solve_rom.svh
 	$(PYTHON) scripts/lv_usbl_dir_asm.py --rom $(BUILD)/tables/lv_usbl_dir_rom.svh
