@@ -339,7 +339,7 @@ def build(name, out_dir):
         ("frames", frames),
         ("records", len(whole)),
         ("pacing", definition.get("pacing", "fast")),
-        ("drain_cycles", int(definition.get("drain_cycles", DRAIN_CYCLES))),
+        ("drain_cycles", cases.drain_cycles(definition, frames)),
         ("sink_ready_pct", int(definition.get("sink_ready_pct", 100))),
         ("seed", scene.seed),
     ]
