@@ -16,7 +16,9 @@ VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(COVER
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 	-CFLAGS -O2 -CFLAGS -Wno-unknown-warning-option
 
-CHECKERS := $(wildcard dv/checkers/*.sv)
+# The checker folder also holds the companion's checkers, so the Levee-TDOA
+# testbench takes its own from a list
+CHECKERS := $(shell cat dv/checkers/tdoa.f)
 TB_FILES := dv/tb/lv_tb_digitizer.sv dv/tb/lv_tb_apb.sv dv/tb/lv_tb_sink.sv dv/tb/lv_tb_monitor.sv \
 	dv/tb/lv_tb_trace.sv dv/tb/lv_tb_queue.sv dv/tb/lv_tb.sv
 
@@ -26,13 +28,17 @@ include tools/tools.mk
 SYNTH_DIR := $(BUILD)/synth
 SYNTH_SDC := syn/lv_top.sdc
 
-.PHONY: all lint elab test test-long coverage synth tb clean
+.PHONY: all lint elab test test-long coverage synth tb usbl-tb clean
 
 all: lint elab test
 
 # Lint both tops at both parameter sets
+# Verilator reads rtl/lv_usbl_top.vlt for lv_usbl_top, which waives UNUSEDPARAM
+# for the Levee-TDOA solver and record constants of lv_pkg by name, because
+# the Levee-USBL build does not use them.
 USBL_TOP := lv_usbl_top
 USBL_F := rtl/lv_usbl_top.f
+USBL_WAIVERS := rtl/lv_usbl_top.vlt
 
 lint:
 	@echo "lint: verilator -Wall, lv_top full size"
@@ -44,9 +50,10 @@ lint:
 	@echo "lint: slang, lv_top proof size"
 	slang --top lv_top -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(RTL_F) -f $(MACRO_F) -q
 	@echo "lint: verilator -Wall, $(USBL_TOP) full size"
-	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) -f $(USBL_F) -f $(MACRO_F)
+	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) $(USBL_WAIVERS) -f $(USBL_F) -f $(MACRO_F)
 	@echo "lint: verilator -Wall, $(USBL_TOP) proof size"
-	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) $(PROOF_PARAMS) -f $(USBL_F) -f $(MACRO_F)
+	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) $(PROOF_PARAMS) $(USBL_WAIVERS) -f $(USBL_F) \
+		-f $(MACRO_F)
 	@echo "lint: slang, $(USBL_TOP) full size"
 	slang --top $(USBL_TOP) -f $(USBL_F) -f $(MACRO_F) -q
 	@echo "lint: slang, $(USBL_TOP) proof size"
@@ -69,16 +76,29 @@ synth:
 # Top-level testbench
 tb: $(BUILD)/tb/Vlv_tb
 
-$(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null | grep -v '^+') $(CHECKERS) $(TB_FILES) $(wildcard rtl/*.svh)
+$(BUILD)/tb/Vlv_tb: $(RTL_F) $(MACRO_F) dv/checkers/tdoa.f $(shell cat $(RTL_F) $(MACRO_F) 2>/dev/null | grep -v '^+') $(CHECKERS) $(TB_FILES) $(wildcard rtl/*.svh)
 	@mkdir -p $(BUILD)
 	@echo "tb: building the top-level testbench"
 	$(VERILATOR_BUILD) --top-module lv_tb -Mdir $(BUILD)/tb -o Vlv_tb \
 		-f $(RTL_F) -f $(MACRO_F) $(CHECKERS) $(TB_FILES) > $(BUILD)/tb.log 2>&1 \
 		|| (tail -40 $(BUILD)/tb.log; exit 1)
 
-# Every self-checking test
+# Levee-USBL top-level testbench
+USBL_TB_LISTS := rtl/lv_usbl_top.f $(MACRO_F) dv/checkers/usbl.f dv/tb/lv_usbl_tb.f
+USBL_TB_SOURCES = $(wildcard $(filter-out -% +%,$(shell cat $(USBL_TB_LISTS) 2>/dev/null)))
+
+usbl-tb: $(BUILD)/usbl_tb/Vlv_usbl_tb
+
+$(BUILD)/usbl_tb/Vlv_usbl_tb: $(USBL_TB_LISTS) $(USBL_TB_SOURCES) $(wildcard rtl/*.svh)
+	@mkdir -p $(BUILD)
+	@echo "usbl-tb: building the Levee-USBL top-level testbench"
+	$(VERILATOR_BUILD) --top-module lv_usbl_tb -Mdir $(BUILD)/usbl_tb -o Vlv_usbl_tb \
+		$(addprefix -f ,$(USBL_TB_LISTS)) > $(BUILD)/usbl_tb.log 2>&1 \
+		|| (tail -40 $(BUILD)/usbl_tb.log; exit 1)
+
+# Every self-checking test, built with coverage, its data kept in $(BUILD)/cov/data
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)
 
 # Mutation testing of every unit, each mutant against the test named in its row
 MUTANT_UNITS ?= fpe corr detect assoc ingest ddc regs solve
@@ -111,11 +131,10 @@ formal:
 
 # Cases too long for every run
 test-long:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --long
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --long --build $(BUILD)
 
-# Line and branch coverage of the RTL over the tests
+# Line, branch and cover-point coverage from the data of the last make test
 coverage:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --coverage
 	$(PYTHON) dv/coverage_report.py $(BUILD)/cov
 
 clean:
@@ -292,15 +311,19 @@ unit-cordic:
 		> $(BUILD)/cordic/build.log 2>&1 || (tail -30 $(BUILD)/cordic/build.log; exit 1)
 	$(BUILD)/cordic/obj/Vtb +vectors=$(BUILD)/cordic/vectors.txt +verilator+rand+reset+2 \
 		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic.dat)
-	@echo "cordic: detector phase build, full size"
-	@mkdir -p $(BUILD)/cordic/detect
-	$(PYTHON) dv/unit/detect/detect_cases.py --out $(BUILD)/cordic/detect
-	$(VERILATOR_BUILD) --top-module lv_detect_tb -Mdir $(BUILD)/cordic/detect/obj -o Vtb -GPHASE=1 \
-		$(DETECT_SOURCES) > $(BUILD)/cordic/detect/build.log 2>&1 \
-		|| (tail -30 $(BUILD)/cordic/detect/build.log; exit 1)
-	$(BUILD)/cordic/detect/obj/Vtb +stim=$(BUILD)/cordic/detect/stim.txt \
-		+expect=$(BUILD)/cordic/detect/expect.txt +verilator+rand+reset+2 \
-		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic_detect.dat)
+	@for size in full proof; do \
+		out=$(BUILD)/cordic/detect_$$size; \
+		sizes=$$([ $$size = proof ] && echo "-GN_CH=2 -GN_CODES=2"); \
+		echo "cordic: detector phase build, $$size size"; \
+		mkdir -p $$out; \
+		$(PYTHON) dv/unit/detect/detect_cases.py --out $$out \
+			$$([ $$size = proof ] && echo "--n-ch 2 --n-codes 2") || exit 1; \
+		$(VERILATOR_BUILD) --top-module lv_detect_tb -Mdir $$out/obj -o Vtb -GPHASE=1 $$sizes \
+			$(DETECT_SOURCES) > $$out/build.log 2>&1 || { tail -30 $$out/build.log; exit 1; }; \
+		$$out/obj/Vtb +stim=$$out/stim.txt +expect=$$out/expect.txt +verilator+rand+reset+2 \
+			$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic_detect_$$size.dat) \
+			|| exit 1; \
+	done
 
 # Unwrap unit, full and proof size, against the unwrap model
 .PHONY: unit-unwrap unit-unwrap-full unit-unwrap-proof
@@ -343,3 +366,16 @@ unit-dir-program:
 usbl-limits-study:
 	@mkdir -p $(BUILD)
 	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.usbl_limits --jobs 4 --out $(BUILD)/usbl_limits.json
+
+# Association unit, phase build
+.PHONY: unit-assoc-phase unit-assoc-phase-full unit-assoc-phase-proof
+unit-assoc-phase: unit-assoc-phase-full unit-assoc-phase-proof
+
+unit-assoc-phase-full unit-assoc-phase-proof: unit-assoc-phase-%:
+	@mkdir -p $(BUILD)/assoc_phase/$*
+	$(VERILATOR_BUILD) --top-module lv_assoc_phase_tb -Mdir $(BUILD)/assoc_phase/$* -o Vtb \
+		$(if $(filter proof,$*),-GN_CH=2 -GN_CODES=2,-GN_CH=8 -GN_CODES=8) \
+		-f dv/unit/assoc/lv_assoc_phase_tb.f > $(BUILD)/assoc_phase/$*/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/assoc_phase/$*/build.log; exit 1)
+	$(BUILD)/assoc_phase/$*/Vtb +verilator+rand+reset+2 \
+		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/assoc_phase_$*.dat)
