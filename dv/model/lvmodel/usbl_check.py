@@ -8,7 +8,7 @@ import sys
 
 
 from . import record, signal, trace, usbl_solve
-from .check import Tally, read_apb_log, read_sim
+from .check import Tally, read_sim
 
 RATE = 192000.0
 FINE_SCALE = float(1 << 20)

@@ -73,10 +73,6 @@ def operation_list():
     return _DOCUMENT[0]
 
 
-def t_dir():
-    return int(operation_list()["t_dir"])
-
-
 class Bank:
     """The shadowed registers of one bank, with the static and live values that a solve reads."""
 
@@ -266,37 +262,3 @@ def angle_deg(a, b):
         return float("inf")
     # Take the angle from the cross and dot products, which keeps its precision near zero
     return math.degrees(math.atan2(float(np.linalg.norm(np.cross(a, b))), float(np.dot(a, b))))
-
-
-def float64_direction(elements, mask, fine, ref_ch, wavelength, planar=False, below=False):
-    """The program's algorithm in float64: centred least squares of the range differences."""
-    present = [ch for ch in range(CHANNELS) if (mask >> ch) & 1]
-    if len(present) < few_limit(planar):
-        return None
-    b = np.array([elements[ch] for ch in present], dtype=float)
-    r = wavelength * np.array([fine[ch] for ch in present], dtype=float)
-    if planar:
-        b = b[:, :2]
-    bc = b - b.mean(axis=0)
-    rc = r - r.mean()
-    normal = bc.T @ bc
-    g = bc.T @ rc
-    eigen = np.linalg.eigvalsh(normal)
-    if eigen[0] <= 2.0**-19 * np.trace(normal):
-        return None
-    x = np.linalg.solve(normal, g)
-    if planar:
-        q = 1.0 - x[0] ** 2 - x[1] ** 2
-        uz = math.sqrt(max(q, 0.0)) * (-1.0 if below else 1.0)
-        u = np.array([-x[0], -x[1], uz])
-        norm = 1.0
-    else:
-        norm = float(np.linalg.norm(x))
-        u = -x / norm
-    residual = rc + bc @ u[:bc.shape[1]]
-    rho = math.sqrt(float(np.mean(residual ** 2))) / wavelength
-    return {"u": [float(v) for v in u], "norm": norm, "rho": rho}
-
-
-def wavelength_of(sound_speed_reg, nco_fword):
-    return (sound_speed_reg / 65536.0) / (nco_fword / 2.0**32 * 192000.0)
