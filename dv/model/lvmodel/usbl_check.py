@@ -187,7 +187,7 @@ def check_trace(tally, folder, jobs, timing):
     operations = 0
     expected_total = 0
     for number, (entry, solve) in enumerate(zip(jobs, solves)):
-        if entry["aborted"] or solve["aborted"] or entry.get("cut_before_solve"):
+        if entry["aborted"] or solve["aborted"]:
             tally.check(entry["aborted"] == solve["aborted"], f"job {number} aborted in the model {entry['aborted']} "
                         f"and in the block {solve['aborted']}", kind="trace")
             continue
