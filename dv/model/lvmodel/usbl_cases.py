@@ -18,7 +18,6 @@ VERSION = 0x0001
 CHANNELS = 8
 CODES = 8
 RECORD_DEPTH = 16
-DRAIN_CYCLES = 40000
 DRAIN_WAIT_CYCLES = 5000
 EPOCHS = 16
 
@@ -339,7 +338,7 @@ def build(name, out_dir):
         ("frames", frames),
         ("records", len(whole)),
         ("pacing", definition.get("pacing", "fast")),
-        ("drain_cycles", int(definition.get("drain_cycles", DRAIN_CYCLES))),
+        ("drain_cycles", cases.drain_cycles(definition, frames)),
         ("sink_ready_pct", int(definition.get("sink_ready_pct", 100))),
         ("seed", scene.seed),
     ]

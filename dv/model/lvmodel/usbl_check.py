@@ -8,7 +8,7 @@ import sys
 
 
 from . import record, signal, trace, usbl_solve
-from .check import Tally, read_apb_log, read_sim
+from .check import Tally, read_sim
 
 RATE = 192000.0
 FINE_SCALE = float(1 << 20)
@@ -187,7 +187,7 @@ def check_trace(tally, folder, jobs, timing):
     operations = 0
     expected_total = 0
     for number, (entry, solve) in enumerate(zip(jobs, solves)):
-        if entry["aborted"] or solve["aborted"] or entry.get("cut_before_solve"):
+        if entry["aborted"] or solve["aborted"]:
             tally.check(entry["aborted"] == solve["aborted"], f"job {number} aborted in the model {entry['aborted']} "
                         f"and in the block {solve['aborted']}", kind="trace")
             continue
