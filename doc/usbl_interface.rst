@@ -83,8 +83,8 @@ band-limited ping only: the beacon shapes its chips before it mixes them to
 the carrier, as the section Digitizer and ping of the Levee-TDOA interface
 specification describes. A hard-switched ping is timed well enough to resolve
 the integers, but its in-band mirror image turns the peak phase by up to about
-0.0026 turn at 18 kHz, which the Levee-USBL datapath specification lists among
-the limits.
+0.003 turn at 18 kHz, as the section Limits of the Levee-USBL datapath
+specification gives.
 
 Array
 -----
@@ -248,3 +248,33 @@ backpressure and every occupancy of the internal queues, provided the sink has
 taken every earlier record by then. The rules for a record held up by the sink
 and for a full record queue (LATE) are those of the section Latency of the
 Levee-TDOA interface specification, with T_UFIX in place of T_FIX.
+
+Targets
+-------
+
+The block is held to the targets below for noise-free band-limited pings of a
+distant source, carriers of 18 to 32 kHz, directions within 60 degrees of the
+array axis (+z) and test arrays of 10 cm aperture or more, in 3D and in planar
+mode, unless a row says otherwise. The truth is the plane wave that the
+testbench's source sends. Each target holds at every carrier and code length
+that the block supports. The limits under which they do not hold (Doppler,
+paths whose sidelobe reaches the direct peak, hard-switched pings, near
+sources, and slips on an element of leverage near 1) are given in the section
+Limits of the Levee-USBL datapath specification.
+
+=======================  ===============================================================================
+use                      acceptance
+=======================  ===============================================================================
+integers                 over 64 fractional delays, no element's integer cycle count is wrong, and every F is within 0.001 cycle of the truth
+direction                over the same pings, u is within 0.05 degree of the true direction
+noise                    at 0 dB per-sample SNR the rms direction error is at most 1.25 times that of a NumPy float64 model of the same algorithm on the same samples; at the SNR where that model slips integers on about 1 % of elements, the block slips no more often than the model
+constant latency         every record, good or failed, leaves exactly T_UFIX after its window closes
+several beacons          eight full-length codes with overlapping pings at 192 kS/s: no frame dropped, every ping reported
+degenerate arrays        a coplanar set in 3D mode and a collinear set in planar mode are SINGULAR in every orientation
+slipped integer          a one-cycle error forced on any one element of a redundant array, one that stays solvable with any single element removed, is flagged
+=======================  ===============================================================================
+
+The direction target needs an array whose flatness (see the section Direction
+solve of the datapath specification) is at least 2**-10. Arrays between the
+SINGULAR threshold and that flatness are solved, but binary32 rounding can
+then move u by more than 0.05 degree with no status bit.
