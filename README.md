@@ -6,7 +6,9 @@ field, finds the first arrival of each BPSK beacon code on every channel,
 associates the arrivals of a ping into time differences and solves for the
 beacon position in binary32 arithmetic with a constant latency. It runs on one
 450 MHz clock, and ASAP7 is the reference technology. This is release 1.0,
-and its VERSION register reads 1.0.
+and its VERSION register reads 1.0. The repository also holds its first
+companion, Levee-USBL, a direction finder with its own top level (see
+Levee-USBL below).
 
 ```
  s_axis (frames)                                                    m_axis (fix records)
@@ -75,6 +77,7 @@ make test-long       # top-level cases that take tens of minutes
 make solver-check    # random, moved and near-singular fields through the solver program
 make bias-study      # float64 study of the peak bias, the carrier and the filter
 make multipath-study # float64 study of first-path selection under a stronger echo
+make usbl-limits-study # float64 study of the Levee-USBL limits
 make synth           # synthesis and timing at the ASAP7 slow corner
 make pnr             # layout of every unit, sign-off checks and equivalence
 make netlist-reset   # the synthesized netlist from unknown state through reset
@@ -173,11 +176,109 @@ printed by `make test`.
 | cover points of the checkers | 57 of 57 hit, none excluded | all | `make coverage` |
 | mutants (deliberate one-line faults, 34 rows drawn across all eight units) | 25 of 25 run killed; 3 proved equivalent by eqy, 2 waived with reasons, 1 does not build, 3 lines rewritten since the draw | all | `make mutants` |
 | frames processed once per code in index order; one arrival per detector window, closed within its bound; solver done a fixed number of cycles after start; no fix lost or duplicated under backpressure | proved unbounded by k-induction (k = 3 to 16) at 2 channels, 2 codes, 8 taps | proved | `make formal` |
-| synthesis, full size, ASAP7 slow corner at 450 MHz | 186,739 cells, 89,664 um2; worst slack +95.3 ps in the netlist, +267.3 ps by the layout estimate | no negative slack | `make synth` |
+| synthesis, full size, ASAP7 slow corner at 450 MHz, release 1.0 RTL | 186,739 cells, 89,664 um2; worst slack +95.3 ps in the netlist, +267.3 ps by the layout estimate (the RTL as it is now: see Levee-USBL measured results) | no negative slack | `make synth` |
 | layout of each unit at full size, slow and fast corners | all eight units: every net routed, 0 DRC violations, worst setup +12.7 ps (lv_ddc, slow corner), worst hold +4.4 ps (lv_detect, fast corner); table in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr` |
 | routed unit netlists against the RTL | 8 of 8 units proved equivalent to the release RTL, each inside `lv_top` with the other units compared at their ports | proved | `make pnr` (pnr-equivalence) |
 | synthesized netlist from unknown state | every control output known one cycle into reset and for 200 cycles after it | known | `make netlist-reset` |
 | one 63-chip ping through the synthesized netlist in the four-state simulator (top_netlist_ping, 2,038,135 cycles) | record bit-exact with the model, every check passed but the engine trace, which the netlist does not give; 2,001 s for the whole target | record bit-exact | `make netlist-test` |
+
+## Levee-USBL
+
+Levee-USBL is the first companion of Levee-TDOA: a direction finder for a
+compact array of up to eight hydrophones, built as its own top level
+(`lv_usbl_top`) in this repository, which you can use alone. It measures the
+carrier phase of each beacon ping at the correlation peak of every element,
+resolves the integer cycles between elements with the time difference of the
+peaks, and solves for the direction of the plane wave. It reuses the
+Levee-TDOA front end and binary32 engine as library units, and its ports are
+those of `lv_top`. Its VERSION register reads 0.1, because its closing runs
+(coverage, proofs, mutants, layout and netlist) are still to come.
+
+```
+ s_axis (frames)                                                   m_axis (direction records)
+      |                                                                   ^
+      v                                                                   |
+ +-----------+   +--------+   +---------+   +-------------+   +-------------+
+ | lv_ingest |-->| lv_ddc |-->| lv_corr |-->| lv_detect   |-->| lv_assoc    |
+ +-----------+   +--------+   +---------+   | + lv_cordic |   | phase build |
+                                            +-------------+   +-------------+
+                                             phase of every    dt and phase |
+                                             candidate peak    per element  v
+ APB4 --------> +--------------+ <--- records --- +-------------+   +----------------+
+                | lv_usbl_regs |                  | lv_usbl_dir | <-| lv_usbl_unwrap |
+ irq <--------- | queue        |                  | + lv_fpe    |   +----------------+
+                +--------------+                  +-------------+    cable and trim
+                       |                           centred least     correction, F_i
+                       +--> m_axis                 squares, 3D or planar
+```
+
+### Features
+
+- The Levee-TDOA frame input, DDC, correlator, detector and association, with
+  eight BPSK codes of up to 511 chips on an 18 to 32 kHz carrier.
+- The carrier phase of every correlation sample from a pipelined vectoring
+  CORDIC (`lv_cordic`, 16 bits of a turn, one sample a cycle), kept with each
+  candidate peak in the detector state and sent with the arrival.
+- Association windows widened to `W + W/16 + 2` samples, so that an element at
+  the end of the longest baseline stays inside the window with the sound speed
+  a few per cent off.
+- An exact fixed-point unwrap (`lv_usbl_unwrap`): cable-delay and phase-trim
+  correction, coarse cycles from the time difference and the NCO word, the
+  fine phase difference F of every element in signed Q12.20 cycles, and a
+  margin flag when phase and time disagree.
+- A direction solve (`lv_usbl_dir`) in binary32 microcode on its own engine,
+  sharing the Levee-TDOA sequencer: wavelength from the sound speed and the
+  carrier, centred least squares over the elements that take part, 3D mode
+  (LDL^T, normalized) or planar mode (2x2, u_z from the side), SINGULAR by the
+  flatness rule of the Levee-TDOA solver, a residual and a norm test, and a
+  constant T_DIR of 411 cycles.
+- APB4 registers with two geometry banks (element coordinates in Q8.24 metres,
+  element mask, mode, side, phase trims, sound speed and aperture), a
+  16-record queue released T_UFIX = 10,000 cycles after each window closes,
+  and a level interrupt.
+
+The ports, registers, record and targets are specified in
+`doc/usbl_interface.rst`, and the carrier phase, association window, unwrap,
+direction solve and limits in `doc/usbl_datapath.rst`. Software uses
+`include/lv_usbl_regs.h`. The RTL file list is `rtl/lv_usbl_top.f`.
+`make synth TOP=lv_usbl_top SYNTH_DIR=build/synth_usbl` synthesizes it, and
+`make usbl-limits-study` runs the float64 study of its limits.
+
+Every Levee-USBL top-level case (`top_usbl_*` in `make test`) runs through
+`lv_usbl_top`, compares every record bit for bit with the model and every
+operation of the direction solve at the engine, and checks that every record
+leaves exactly T_UFIX after its close. The model adds a plane-wave source on a
+compact array with cable delays and phase trims, the CORDIC and the unwrap bit
+for bit, the direction program stepped through softfloatpy, and a NumPy
+float64 reference of the same algorithm on the same samples.
+
+### Levee-USBL measured results
+
+The test arrays are a six-element 3D array of 0.3 m aperture and a five-element
+planar array of 10 to 20 cm.
+
+| figure | value | target | make target |
+| --- | --- | --- | --- |
+| noise-free band-limited 63-chip pings over 64 fractional delays, directions up to 60 degrees off the axis, 3D array at 18, 25 and 32 kHz | no wrong integer; F within 0.000024, 0.000022 and 0.00038 cycle of the truth; u within 0.00037, 0.00037 and 0.0049 degree | no wrong integer, 0.001 cycle, 0.05 degree | `make test` (top_usbl_sweep_3d_18k, _25k, _32k) |
+| the same on the planar array | no wrong integer; F within 0.000022, 0.000021 and 0.00038 cycle; u within 0.0007, 0.0005 and 0.018 degree | no wrong integer, 0.001 cycle, 0.05 degree | `make test` (top_usbl_sweep_planar_18k, _25k, _32k) |
+| rms direction error at 0 dB per-sample SNR, against the float64 model on the same samples | 0.0853 degree against 0.0848, ratio 1.006 | ratio 1.25 | `make test` (top_usbl_snr_0db) |
+| integer slips at -10.75 dB, where the float64 model slips about 1 % of elements | 4 of 320 elements, the float64 model 4 | no more than the model | `make test` (top_usbl_snr_slip) |
+| a one-cycle slip forced on each element of a redundant array | every record flagged RESIDUAL | flagged | `make test` (top_usbl_slip_each) |
+| slip on the apex of the review's apex array (leverage 1) | VALID with no flag, 71.5 degrees off, as specified, bit-exact with the model | specified as unflagged | `make test` (top_usbl_apex) |
+| coplanar 3D sets at three tilts, a collinear planar set | SINGULAR | SINGULAR | `make test` (top_usbl_coplanar_0, _35, _70, top_usbl_collinear_planar) |
+| endfire source on a 0.5 m array, the true sound speed 1 % below the register | every element in the window, 16 of 16 records VALID | every element taken | `make test` (top_usbl_endfire) |
+| hard-switched 63-chip pings at 18 kHz | F off by up to 0.0044 cycle; rms direction 0.0621 against 0.0620 degree in the float64 model | against the float64 model | `make test` (top_usbl_switched_18k) |
+| echo 10 dB stronger and 8 ms later, 63 and 255 chips | 63 chips: the echo is reported, by the block and the float64 model alike; 255 chips: the direct path, u within 0.00011 degree | against the float64 model | `make test` (top_usbl_echo_63, top_usbl_echo_255) |
+| one noise-free 511-chip ping | record bit-exact | bit-exact | `make test` (top_usbl_ping_511) |
+| eight overlapping 511-chip codes at 192 kS/s | no frame late, every ping reported | the same | `make test-long` (top_usbl_realrate_8x511) |
+| close of a window to the first beat of its record | 10,000 cycles for every record, good, failed or aborted, in close and abort bursts | constant, at most 10,000 | `make test` (latency check of every top_usbl case) |
+| direction solve latency T_DIR | 411 cycles, constant | at most 1,000 | `make unit-dir-program` |
+| direction program against a float64 solve, 3,924 random noise-free arrays of flatness 2**-10 or more | 0.0021 degree worst in 3D, 0.0046 in planar mode; SINGULAR the same in six orientations for 400 of 400 sets | 0.05 degree | `make unit-dir-program` |
+| direction solve RTL against the model, engine write by write | 97 of 97 jobs, 24,130 writes | all | `make unit-dir` |
+| CORDIC against an exact atan2 of the same inputs, 120,335 vectors | 1.008 LSB worst | 2 LSB | `make unit-cordic` |
+| limits: Doppler, a sidelobe on the direct peak, hard-switched pings, near sources, a slip on an element of leverage 1 | tables in the datapath specification (Limits) | stated | `make usbl-limits-study` |
+| synthesis of `lv_usbl_top`, full size, ASAP7 slow corner at 450 MHz | 195,236 cells, 91,090.6 um2; worst slack +111.2 ps in the netlist, +237.1 ps by the layout estimate | no negative slack | `make synth TOP=lv_usbl_top` |
+| synthesis of `lv_top` with the shared units as they are now | 184,894 cells (0.99 % below release 1.0), 89,642.0 um2; worst slack +62.2 ps in the netlist, +192.9 ps by the layout estimate | within 0.5 % of 186,739 cells | `make synth` |
 
 ## Known issues
 
@@ -276,3 +377,42 @@ other check of that test still fails the run.
   correlator), as `formal/README.rst` lists, and prove no liveness. No formal
   cover run reaches a solved record, an armed detector or a full fix queue;
   simulation cover points count those instead.
+- `lv_top` now synthesizes to 184,894 cells, 0.99 % below the 186,739 of
+  release 1.0 and outside the 0.5 % band that Levee-TDOA is held to. The
+  change came when the solver's microcode sequencer moved into its own module
+  (`lv_fpe_seq`) so that the Levee-USBL direction solve could share it. The
+  register count is unchanged, the new `lv_solve` was proved sequentially
+  equivalent to the release one, and every Levee-TDOA record and trace is
+  unchanged. Every placement of the module boundary that was tried gave
+  184,495 or 184,894 cells.
+- Levee-USBL with a 63-chip code reports the echo 10 dB stronger and 8 ms
+  later instead of the direct path (top_usbl_echo_63), as Levee-TDOA does, and
+  the float64 model does the same. An echo from another direction can slip
+  integers at 63 chips and 32 kHz in the float64 model (`make
+  usbl-limits-study`).
+- A hard-switched ping turns the Levee-USBL phase by up to 0.003 turn at
+  18 kHz, so F is off by up to 0.0044 cycle (top_usbl_switched_18k), above the
+  0.001 cycle of a band-limited ping. Such a ping lies outside the input
+  assumption of the Levee-USBL interface specification.
+- The Levee-USBL direction target of 0.05 degree holds for arrays of flatness
+  2**-10 or more. Flatter arrays above the SINGULAR threshold (2**-19) are
+  solved with no status bit, and `make unit-dir-program` saw up to 0.065
+  degree near 2**-15 and 0.45 degree below 2**-17.
+- A one-cycle slip on an element that alone spans one direction of the array
+  (leverage 1) is not flagged by the residual test and moves the direction to
+  a mirror image (top_usbl_apex, 71.5 degrees). Only arrays that stay
+  solvable with any one element removed are promised a flag.
+- The closing runs of Levee-USBL are not done yet. Its top-level cases run in
+  the plain build, so `make coverage` prints the Levee-USBL-only files and
+  cover points without judging them, and the shared units' phase builds are
+  covered by their unit benches only. The proofs of a constant T_DIR and of
+  the record queue under backpressure for `lv_usbl_top`, its mutants, its
+  layout and its netlist runs have not been made.
+- In the four-state simulator the CORDIC's unit bench gives 179 of 3,335
+  results 1 LSB below the specified bits, which Verilator and the gate netlist
+  in the four-state simulator do not. A `$display` added to the bench makes
+  the difference go away, so the simulator is suspected, but that is not
+  shown.
+- When the reference element of a ping does not take part, its coordinates
+  can lie up to 2 m from an element that does, and that difference is rounded
+  when it is converted to binary32.
