@@ -92,7 +92,7 @@ usbl-tb: $(BUILD)/usbl_tb/Vlv_usbl_tb
 $(BUILD)/usbl_tb/Vlv_usbl_tb: $(USBL_TB_LISTS) $(USBL_TB_SOURCES) $(wildcard rtl/*.svh)
 	@mkdir -p $(BUILD)
 	@echo "usbl-tb: building the Levee-USBL top-level testbench"
-	$(VERILATOR_BUILD) --top-module lv_usbl_tb -Mdir $(BUILD)/usbl_tb -o Vlv_usbl_tb \
+	$(VERILATOR_BUILD) --top-module lv_tb -Mdir $(BUILD)/usbl_tb -o Vlv_usbl_tb \
 		$(addprefix -f ,$(USBL_TB_LISTS)) > $(BUILD)/usbl_tb.log 2>&1 \
 		|| (tail -40 $(BUILD)/usbl_tb.log; exit 1)
 

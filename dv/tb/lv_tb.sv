@@ -2,6 +2,16 @@
 
 `timescale 1ns / 1ps
 
+// Build the Levee-USBL testbench with LV_USBL_TB defined. Both tops have the same ports, so
+// only the block and its internal link monitor change.
+`ifdef LV_USBL_TB
+`define LV_TB_BLOCK lv_usbl_top
+`define LV_TB_MONITOR lv_usbl_tb_monitor
+`else
+`define LV_TB_BLOCK lv_top
+`define LV_TB_MONITOR lv_tb_monitor
+`endif
+
 module lv_tb;
 
   localparam int unsigned N_CH = 8;
@@ -66,7 +76,7 @@ module lv_tb;
   longint unsigned cycle_limit;
   longint unsigned stall_cycles;
 
-  lv_top #(
+  `LV_TB_BLOCK #(
       .N_CH(N_CH),
       .N_CODES(N_CODES),
       .MAX_TAPS(MAX_TAPS)
@@ -153,7 +163,7 @@ module lv_tb;
       .mismatches(mismatches)
   );
 
-  lv_tb_monitor u_monitor (
+  `LV_TB_MONITOR u_monitor (
       .clk(clk),
       .tb_rst_n(power_up_n),
       .rst_n(rst_n),

@@ -4,5 +4,5 @@ dv/tb/lv_tb_sink.sv
 dv/tb/lv_tb_trace.sv
 dv/tb/lv_tb_queue.sv
 dv/tb/lv_usbl_tb_monitor.sv
-dv/tb/lv_usbl_tb_bench.sv
-dv/tb/lv_usbl_tb.sv
++define+LV_USBL_TB
+dv/tb/lv_tb.sv

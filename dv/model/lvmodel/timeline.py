@@ -207,6 +207,10 @@ class TimelineFrontEnd(frontend.FrontEnd):
                 run_len = min(run_len + 1, frontend.RUN_LEN_MAX)
             ingest.run_len[local] = run_len
 
+    def sample_phase(self, code, local):
+        # The Levee-TDOA detector carries no phase
+        return None
+
     def timeline_messages(self, epochs, enables):
         config = self.config
         ingest = self.ingest
@@ -231,7 +235,8 @@ class TimelineFrontEnd(frontend.FrontEnd):
                 cq = int(self.corr.cq[code, local])
                 value = frontend.cell_value(ci * ci + cq * cq)
                 energy = int(self.corr.energy[code, local])
-                arrival = detector.update(value, energy, self.corr_tag(local, code), run_len, config)
+                arrival = detector.update(value, energy, self.corr_tag(local, code), run_len, config,
+                                          self.sample_phase(code, local))
                 if arrival is not None:
                     arrival["kind"] = "arrival"
                     arrival["position"] = position

@@ -143,49 +143,9 @@ class PhaseFrontEnd(timeline.TimelineFrontEnd):
         super().__init__(indices, samples, config, positions, starts)
         self.phase = cordic_phase(self.corr.ci, self.corr.cq)
 
-    def timeline_messages(self, epochs, enables):
-        # The Levee-TDOA timeline loop with each sample's phase handed to its detector
-        config = self.config
-        ingest = self.ingest
-        out = []
-        run_start_lo = None
-        for local in range(self.ddc.frames):
-            ch = int(self.ddc.channel[local])
-            run_len = ingest.run_len[local]
-            index = ingest.index[local]
-            position = self.positions[ingest.source[local]]
-            if run_len == 0:
-                run_start_lo = ingest.gap_lo[local]
-            for code in range(config.codes):
-                detector = self.detectors[code][ch]
-                if not (enables[local] >> code) & 1:
-                    if detector.epoch is not None or detector.updates:
-                        detector.reset(None)
-                    continue
-                if detector.epoch != epochs[local]:
-                    detector.reset(epochs[local])
-                ci = int(self.corr.ci[code, local])
-                cq = int(self.corr.cq[code, local])
-                value = frontend.cell_value(ci * ci + cq * cq)
-                energy = int(self.corr.energy[code, local])
-                arrival = detector.update(value, energy, self.corr_tag(local, code), run_len, config,
-                                          int(self.phase[code, local]))
-                if arrival is not None:
-                    arrival["kind"] = "arrival"
-                    arrival["position"] = position
-                    out.append(arrival)
-            held = run_len < 8
-            out.append({
-                "kind": "marker",
-                "ch": ch,
-                "position": position,
-                "disc": run_len == 0,
-                "gap_lo": ingest.gap_lo[local] * frontend.FRAC % frontend.TAG_MOD,
-                "gap_hi": index * frontend.FRAC % frontend.TAG_MOD,
-                "time": (run_start_lo if held else index) * frontend.FRAC % frontend.TAG_MOD,
-                "epoch": epochs[local],
-            })
-        return out
+    def sample_phase(self, code, local):
+        # Hand each sample's phase to its detector
+        return int(self.phase[code, local])
 
 
 class PhaseAssociation(timeline.TimelineAssociation):
