@@ -31,7 +31,7 @@ synthesize -effort $effort
 # Write the netlist and reports
 say "writing the netlist and reports to $out_dir"
 file mkdir $out_dir
-write_netlist $out_dir/lv_top.v
+write_netlist $out_dir/$top.v
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
