@@ -107,7 +107,7 @@ TOPS = {
 FIRST = ["top_ping_511", "top_usbl_ping_511", "top_multipath_255", "top_sweep_127", "top_snr_0db",
          "top_sweep_63", "top_usbl_snr_0db", "top_usbl_snr_slip", "top_usbl_sweep_3d_18k",
          "top_usbl_sweep_3d_25k", "top_usbl_sweep_3d_32k", "top_usbl_sweep_planar_18k",
-         "top_usbl_sweep_planar_25k", "top_usbl_sweep_planar_32k"]
+         "top_usbl_sweep_planar_25k", "top_usbl_sweep_planar_32k", "top_usbl_echo_255"]
 
 # Tests that run in the plain build when coverage is collected, with the reason
 PLAIN_BUILD = {
