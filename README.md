@@ -85,7 +85,21 @@ make netlist-test    # one top-level case on the synthesized netlist
 ```
 
 `bash .ci/run` installs the Python packages it needs and runs lint, elab,
-formal, test, coverage and mutants. The RTL file list is `rtl/lv_top.f`, and the
+formal, test, coverage and mutants. `make test` runs every test once, built
+with coverage except the runs that the runner names as plain (the two 511-chip
+pings and every Levee-USBL top-level case), and `make coverage` reports from
+the data that it left. On a clean clone with CI set and an empty HOME, on this
+machine's 8 cores, `.ci/run` passed in 98 minutes (5,866 s: lint, elab,
+formal 9 of 9, test 87 passed and 6 failing only their listed check, coverage
+99.7 % of 4,367 lines and 99.7 % of 4,227 branches, mutants 25 of 25 killed).
+For its first 72 minutes a second test run with four workers shared the
+machine, so a run alone takes less. That run is the whole measurement, and
+no run on an idle machine was timed. The commits after it changed documents,
+the order in which the runner starts the tests, the name of the synthesis
+netlist, and the Levee-USBL testbench and model, which now build from
+`lv_tb.sv` and the timeline loop of the Levee-TDOA model (the cases
+top_usbl_ping_3d, top_usbl_reset_record, top_regs_map and top_irq_queue pass
+on that change, and the model writes the same case files). The RTL file list is `rtl/lv_top.f`, and the
 simulation models of the ASAP7 memory macros are listed in
 `rtl/sim/macros.f`. The tools that run each step, and their versions, are
 listed in `tools/README.rst`. The timing constraints, the layout settings and
