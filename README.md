@@ -430,3 +430,8 @@ other check of that test still fails the run.
 - When the reference element of a ping does not take part, its coordinates
   can lie up to 2 m from an element that does, and that difference is rounded
   when it is converted to binary32.
+- Continuous integration aims at half an hour and takes far longer: the one
+  clean-clone run measured took 98 minutes while another test run shared the
+  machine. Each Levee-USBL direction sweep sends 64 pings and takes about 15
+  minutes, and the coverage build runs the Levee-TDOA cases 2.3 times slower
+  than the plain build.
