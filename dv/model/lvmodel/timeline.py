@@ -357,12 +357,10 @@ def mute(samples, channels):
     return out
 
 
-def apb_script(timeline, config, scene, frames):
+def segment_script(timeline, frames, setup, reset_reads, commit_writes, record_latency):
+    # Register script of a case in segments, with its events, commits and resets. The top level
+    # gives its set-up lines, its reset-value reads, its commit writes and its record latency.
     lines = []
-    base = cases.apb_lines(config, scene, 0, {})
-
-    def shifted(after):
-        return [f"{after} {line.split(' ', 1)[1]}" for line in base]
 
     def write(after, address, value):
         lines.append(f"{after} W {address:03x} {value & 0xFFFFFFFF:08x}")
@@ -385,17 +383,10 @@ def apb_script(timeline, config, scene, frames):
         start = segment.first
         if segment.number > 0:
             # The first accesses after reset check the reset values
-            read(start, cases.REG_ID, cases.BLOCK_ID)
-            read(start, cases.REG_STATUS, 0)
-            read(start, cases.REG_CODE_EN, 0)
-            read(start, cases.REG_W_DET, 384)
-            read(start, cases.REG_HOLDOFF, 2428)
-            read(start, cases.REG_DDC_SHIFT, 17)
-            read(start, cases.REG_GEOM_X, 0)
-        lines.extend(shifted(start + segment.stopped_frames))
+            reset_reads(read, start)
+        lines.extend(setup(start + segment.stopped_frames))
         run = True
         epoch = 1
-        bank = cases.FIRST_BANK
         for event in segment.events:
             after = event["frame"]
             if "wait_records" in event:
@@ -412,13 +403,7 @@ def apb_script(timeline, config, scene, frames):
                 write(after, cases.REG_CTRL, int(run))
                 status(after, run, epoch)
             if "commit" in event:
-                geom, speed, aperture = quantized_geometry(event["commit"])
-                for ch in range(len(geom)):
-                    write(after, cases.REG_GEOM_X + 4 * ch, geom[ch][0])
-                    write(after, cases.REG_GEOM_Y + 4 * ch, geom[ch][1])
-                    write(after, cases.REG_GEOM_Z + 4 * ch, geom[ch][2])
-                write(after, cases.REG_SOUND_SPEED, speed)
-                write(after, cases.REG_APERTURE, aperture)
+                commit_writes(write, event, after)
                 write(after, cases.REG_CTRL, int(run) | 2)
                 if event["_pending"]:
                     read(after, cases.REG_STATUS, cases.STATUS_PENDING, cases.STATUS_PENDING)
@@ -442,11 +427,11 @@ def apb_script(timeline, config, scene, frames):
                 # Let every record but the last leave, then reset once the sink has taken part of the last
                 if not segment.records:
                     raise ValueError(f"the reset at frame {segment.end} cuts a record, but its segment gives none")
-                # The last record may be finished up to T_FIX after the whole ones have left, and the
-                # counters must include it
+                # The last record may be finished up to one record latency after the whole ones have
+                # left, and the counters must include it
                 whole = len(segment.records) - 1
                 lines.append(f"{segment.end} D {records_before + whole}")
-                lines.append(f"{segment.end} I {T_FIX + DRAIN_WAIT_CYCLES}")
+                lines.append(f"{segment.end} I {record_latency + DRAIN_WAIT_CYCLES}")
                 counters(segment.end, segment)
                 beats_before += whole * record.BEATS + cut
                 records_before += whole
@@ -470,8 +455,34 @@ def apb_script(timeline, config, scene, frames):
             lines.append(f"{segment.end} X {int(reset['reset'])} {int(reset.get('offer_frames', 0))}")
         else:
             counters(frames, segment)
+    return regmap.merge_lines(lines, deferred)
 
-    lines = regmap.merge_lines(lines, deferred)
+
+def apb_script(timeline, config, scene, frames):
+    base = cases.apb_lines(config, scene, 0, {})
+
+    def setup(after):
+        return [f"{after} {line.split(' ', 1)[1]}" for line in base]
+
+    def reset_reads(read, start):
+        read(start, cases.REG_ID, cases.BLOCK_ID)
+        read(start, cases.REG_STATUS, 0)
+        read(start, cases.REG_CODE_EN, 0)
+        read(start, cases.REG_W_DET, 384)
+        read(start, cases.REG_HOLDOFF, 2428)
+        read(start, cases.REG_DDC_SHIFT, 17)
+        read(start, cases.REG_GEOM_X, 0)
+
+    def commit_writes(write, event, after):
+        geom, speed, aperture = quantized_geometry(event["commit"])
+        for ch in range(len(geom)):
+            write(after, cases.REG_GEOM_X + 4 * ch, geom[ch][0])
+            write(after, cases.REG_GEOM_Y + 4 * ch, geom[ch][1])
+            write(after, cases.REG_GEOM_Z + 4 * ch, geom[ch][2])
+        write(after, cases.REG_SOUND_SPEED, speed)
+        write(after, cases.REG_APERTURE, aperture)
+
+    lines = segment_script(timeline, frames, setup, reset_reads, commit_writes, T_FIX)
 
     # Add the interrupt checks of a single-segment case
     settings = timeline.definition.get("irq_checks")

@@ -7,7 +7,7 @@ import pathlib
 import struct
 import sys
 
-from . import cases, regmap, timeline, usbl_front, usbl_solve
+from . import cases, timeline, usbl_front, usbl_solve
 
 REPO = pathlib.Path(__file__).resolve().parents[3]
 CASES = REPO / "dv" / "tests" / "cases"
@@ -18,8 +18,6 @@ VERSION = 0x0001
 CHANNELS = 8
 CODES = 8
 RECORD_DEPTH = 16
-DRAIN_WAIT_CYCLES = 5000
-EPOCHS = 16
 
 REG_VERSION = 0x01C
 REG_MARGIN_LIMIT = 0x03C
@@ -123,102 +121,26 @@ def setup_lines(config, scene, definition, after):
 
 
 def apb_script(line, config, scene, definition, frames):
-    lines = []
+    def setup(after):
+        return setup_lines(config, scene, definition, after)
 
-    def write(after, address, value):
-        lines.append(f"{after} W {address:03x} {value & 0xFFFFFFFF:08x}")
+    def reset_reads(read, start):
+        read(start, cases.REG_ID, BLOCK_ID)
+        read(start, cases.REG_STATUS, 0)
+        read(start, cases.REG_CODE_EN, 0)
+        read(start, cases.REG_W_DET, 384)
+        read(start, cases.REG_HOLDOFF, 2428)
+        read(start, cases.REG_DDC_SHIFT, 17)
+        read(start, REG_MARGIN_LIMIT, usbl_front.MARGIN_LIMIT_DEFAULT)
+        read(start, REG_RESIDUAL_LIMIT, usbl_solve.RESIDUAL_LIMIT_DEFAULT)
+        read(start, REG_NORM_LIMIT, usbl_solve.NORM_LIMIT_DEFAULT)
+        read(start, REG_ELEM_X, 0)
+        read(start, REG_ARRAY, 0)
 
-    def read(after, address, value, mask=0xFFFFFFFF):
-        lines.append(f"{after} R {address:03x} {value & 0xFFFFFFFF:08x} {mask:08x}")
+    def commit_writes(write, event, after):
+        bank_writes(write, event["_bank"].registers, after)
 
-    def counters(after, segment):
-        for slot, value in sorted(segment.counters.items()):
-            read(after, cases.REG_COUNTERS + 4 * slot, value)
-
-    records_before = 0
-    beats_before = 0
-    deferred = []
-    for segment in line.segments:
-        start = segment.first
-        if segment.number > 0:
-            # The first accesses after reset check the reset values
-            read(start, cases.REG_ID, BLOCK_ID)
-            read(start, cases.REG_STATUS, 0)
-            read(start, cases.REG_CODE_EN, 0)
-            read(start, cases.REG_W_DET, 384)
-            read(start, cases.REG_HOLDOFF, 2428)
-            read(start, cases.REG_DDC_SHIFT, 17)
-            read(start, REG_MARGIN_LIMIT, usbl_front.MARGIN_LIMIT_DEFAULT)
-            read(start, REG_RESIDUAL_LIMIT, usbl_solve.RESIDUAL_LIMIT_DEFAULT)
-            read(start, REG_NORM_LIMIT, usbl_solve.NORM_LIMIT_DEFAULT)
-            read(start, REG_ELEM_X, 0)
-            read(start, REG_ARRAY, 0)
-        lines.extend(setup_lines(config, scene, definition, start + segment.stopped_frames))
-        run = True
-        epoch = 1
-        for event in segment.events:
-            after = event["frame"]
-            if "wait_records" in event:
-                lines.append(f"{after} D {records_before + int(event['wait_records'])}")
-            if "idle" in event:
-                lines.append(f"{after} I {int(event['idle'])}")
-            if "code_en" in event:
-                write(after, cases.REG_CODE_EN, int(event["code_en"]))
-                read(after, cases.REG_CODE_EN, int(event["code_en"]))
-            if "run" in event:
-                run = bool(int(event["run"]))
-                if run:
-                    epoch = (epoch + 1) % EPOCHS
-                write(after, cases.REG_CTRL, int(run))
-                read(after, cases.REG_STATUS, (cases.STATUS_RUN if run else 0) | epoch << cases.STATUS_EPOCH_SHIFT,
-                     cases.STATUS_RUN | cases.STATUS_EPOCH_MASK)
-            if "commit" in event:
-                bank = event["_bank"]
-                bank_writes(write, bank.registers, after)
-                write(after, cases.REG_CTRL, int(run) | 2)
-                if event["_pending"]:
-                    read(after, cases.REG_STATUS, cases.STATUS_PENDING, cases.STATUS_PENDING)
-                poll = int(event.get("poll_frame", after))
-                freed = event.get("_freed_at")
-                if poll != after and (freed is None or poll < freed + timeline.SOLVE_FRAMES):
-                    raise ValueError(f"the poll at frame {poll} comes before the commit of frame {after} can apply")
-                polled = [f"{poll} P", f"{poll} R {cases.REG_STATUS:03x} {bank.number << cases.STATUS_BANK_SHIFT:08x} "
-                          f"{cases.STATUS_PENDING | 1 << cases.STATUS_BANK_SHIFT:08x}"]
-                if poll == after:
-                    lines.extend(polled)
-                else:
-                    deferred.extend(polled)
-        if segment.number + 1 < len(line.segments):
-            reset = line.resets[segment.number]
-            cut = timeline.cut_beats(reset)
-            if cut:
-                # Let every record but the last leave, then reset once the sink has taken part of the last
-                if not segment.records:
-                    raise ValueError(f"the reset at frame {segment.end} cuts a record, but its segment gives none")
-                whole = len(segment.records) - 1
-                lines.append(f"{segment.end} D {records_before + whole}")
-                lines.append(f"{segment.end} I {usbl_solve.T_UFIX + DRAIN_WAIT_CYCLES}")
-                counters(segment.end, segment)
-                beats_before += whole * usbl_solve.BEATS + cut
-                records_before += whole
-                lines.append(f"{segment.end} B {beats_before} {int(reset['reset'])} "
-                             f"{int(reset.get('offer_frames', 0))}")
-                continue
-            records_before += len(segment.records)
-            beats_before += len(segment.records) * usbl_solve.BEATS
-            if reset.get("drain", True):
-                lines.append(f"{segment.end} D {records_before}")
-                lines.append(f"{segment.end} I {DRAIN_WAIT_CYCLES}")
-                counters(segment.end, segment)
-            elif segment.records:
-                raise ValueError(f"the reset at frame {segment.end} does not wait for the pipeline to drain, "
-                                 "so its segment must give no record")
-            elif int(reset.get("delay", 0)):
-                lines.append(f"{segment.end} I {int(reset['delay'])}")
-            lines.append(f"{segment.end} X {int(reset['reset'])} {int(reset.get('offer_frames', 0))}")
-        else:
-            counters(frames, segment)
-    return regmap.merge_lines(lines, deferred)
+    return timeline.segment_script(line, frames, setup, reset_reads, commit_writes, usbl_solve.T_UFIX)
 
 
 def solve_bank(bank):
