@@ -38,8 +38,10 @@ The module has one parameter, ``N_CH``, from 2 to 8.
 
 The sequencer itself (job handshake, ROM fetch, nop runs, decode, issue,
 read-out of the four results and the LATE rule) is the module ``lv_fpe_seq``,
-which the Levee-USBL direction solve uses too. ``lv_solve`` adds the ROM,
-the ext sources of the table below, the bank hold and the record builder.
+which the Levee-USBL direction solve uses too. It also selects and converts
+the ext sources that both programs read (``CONST``, ``COUNT`` and ``REL_X``
+to ``REL_Z``). ``lv_solve`` adds the ROM, the other ext sources of the table
+below, the bank hold and the record builder.
 
 Operation
 ---------

@@ -14,6 +14,9 @@ module lv_fpe_seq #(
     parameter int unsigned LOOP_COUNT = 1,
     parameter int unsigned EXT_KIND_W = 4,
     parameter int unsigned EXT_INDEX_W = 3,
+    parameter int unsigned CONSTS_N = 1,
+    parameter logic [CONSTS_N-1:0][31:0] CONSTS = '0,
+    parameter int unsigned REL_SCALE = 0,
     parameter int unsigned RESULTS = 4,
     parameter logic [RESULTS-1:0][lv_pkg::FPE_ADDR_W-1:0] RESULT_REGS = '0
 ) (
@@ -29,9 +32,14 @@ module lv_fpe_seq #(
     output logic                         solving,
     output logic [$clog2(T_RUN + 1)-1:0] step,
 
-    // Slots of the job in progress
-    input logic [  lv_pkg::CH_W-1:0] ref_ch,
-    input logic [lv_pkg::MAX_CH-1:0] mask,
+    // Job in progress and the geometry of its bank
+    input logic [  lv_pkg::CH_W-1:0]                      ref_ch,
+    input logic [lv_pkg::MAX_CH-1:0]                      mask,
+    input logic [               3:0]                      count,
+    input logic [          N_CH-1:0][lv_pkg::COORD_W-1:0] elem_x,
+    input logic [          N_CH-1:0][lv_pkg::COORD_W-1:0] elem_y,
+    input logic [          N_CH-1:0][lv_pkg::COORD_W-1:0] elem_z,
+    input logic                                           planar,
 
     // Microcode
     output logic              [  ROM_ADDR_W-1:0] rom_addr,
@@ -39,14 +47,16 @@ module lv_fpe_seq #(
     output logic              [LONG_INDEX_W-1:0] long_index,
     input  lv_pkg::fpe_long_t                    long_data,
 
-    // Ext source, registered by the parent on ext_issue
-    output logic                    ext_issue,
+    // Ext sources of the parent's own kinds, selected from ext_kind and
+    // converted from the held operand a cycle later
     output logic [  EXT_KIND_W-1:0] ext_kind,
-    output logic [ EXT_INDEX_W-1:0] ext_index,
     output logic [lv_pkg::CH_W-1:0] slot_ch,
-    output logic                    slot_present,
-    input  logic [             5:0] ext_scale,
-    input  logic [            31:0] ext_value,
+    input  logic [             5:0] own_scale,
+    input  logic [            31:0] own_operand,
+    output logic [  EXT_KIND_W-1:0] held_kind,
+    output logic [            31:0] held_operand,
+    output logic                    held_present,
+    input  logic [            31:0] own_value,
 
     lv_fpe_if.solver fpe,
 
@@ -69,6 +79,16 @@ module lv_fpe_seq #(
   localparam int unsigned PROGRAM_W = $clog2(PROGRAM_CYCLES + 1);
   localparam int unsigned LOOP_W = LOOP_COUNT > 1 ? $clog2(LOOP_COUNT) : 1;
   localparam int unsigned SLOT_W = 3;
+  localparam int unsigned CONST_W = CONSTS_N > 1 ? $clog2(CONSTS_N) : 1;
+  localparam int unsigned CH_IDX_W = N_CH > 1 ? $clog2(N_CH) : 1;
+
+  // Ext kinds that every program reads, in the assemblers' order
+  localparam logic [EXT_KIND_W-1:0] EXT_NONE = EXT_KIND_W'(0);
+  localparam logic [EXT_KIND_W-1:0] EXT_CONST = EXT_KIND_W'(1);
+  localparam logic [EXT_KIND_W-1:0] EXT_COUNT = EXT_KIND_W'(2);
+  localparam logic [EXT_KIND_W-1:0] EXT_REL_X = EXT_KIND_W'(3);
+  localparam logic [EXT_KIND_W-1:0] EXT_REL_Y = EXT_KIND_W'(4);
+  localparam logic [EXT_KIND_W-1:0] EXT_REL_Z = EXT_KIND_W'(5);
 
   // Microword. CVT and LDX carry the ext source in src_a and src_b, CMP and SEL
   // carry {cmp, sticky, pred} in src_c.
@@ -104,6 +124,9 @@ module lv_fpe_seq #(
   if (T_RUN != BUILD_STEP + 1 || RESULTS != 4 || EXT_INDEX_W < SLOT_W || EXT_INDEX_W > FPE_ADDR_W)
   begin : g_bad_timing
     $error("lv_fpe_seq: run length does not match the sequencer timing");
+  end
+  if (CONST_W > EXT_INDEX_W) begin : g_bad_consts
+    $error("lv_fpe_seq: constant table is larger than the ext index reaches");
   end
 
   state_e state;
@@ -216,9 +239,14 @@ module lv_fpe_seq #(
   endfunction
 
   // Decode stage
+  logic ext_issue;
+  logic [EXT_INDEX_W-1:0] ext_index;
   logic is_ext;
   cmp_field_t cmp_field;
   logic [SLOT_W-1:0] slot;
+  logic slot_present;
+  logic rel_kind;
+  logic [5:0] ext_scale;
   fpe_main_t main_a;
   fpe_long_t long_a;
 
@@ -231,6 +259,8 @@ module lv_fpe_seq #(
   assign slot = word_q.src_b[SLOT_W-1:0];
   assign slot_ch = {1'b0, slot} < (SLOT_W + 1)'(N_CH) ? slot_channel(ref_ch, slot) : '0;
   assign slot_present = {1'b0, slot} < (SLOT_W + 1)'(N_CH) && mask[slot_ch];
+  assign rel_kind = ext_kind == EXT_REL_X || ext_kind == EXT_REL_Y || ext_kind == EXT_REL_Z;
+  assign ext_scale = rel_kind ? 6'(REL_SCALE) : own_scale;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -253,6 +283,63 @@ module lv_fpe_seq #(
       main_a <= '0;
       long_a <= '0;
     end
+  end
+
+  // Shared ext sources
+  logic [CH_IDX_W-1:0] slot_idx;
+  logic [CH_IDX_W-1:0] ref_idx;
+  logic [31:0] ref_a;
+  logic [31:0] ext_value;
+
+  assign slot_idx = slot_ch[CH_IDX_W-1:0];
+  assign ref_idx  = ref_ch[CH_IDX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_kind <= EXT_NONE;
+    end else begin
+      held_kind <= ext_issue ? ext_kind : EXT_NONE;
+    end
+  end
+
+  // Select the operand, with the reference element's coordinate for REL.
+  // A planar array takes every REL_Z operand as absent, so its z offsets are 0.
+  always_ff @(posedge clk) begin
+    if (ext_issue) begin
+      held_present <= slot_present && !(planar && ext_kind == EXT_REL_Z);
+      ref_a <= '0;
+      unique case (ext_kind)
+        EXT_CONST: begin
+          held_operand <= '0;
+          if ({1'b0, ext_index} < (EXT_INDEX_W + 1)'(CONSTS_N)) begin
+            held_operand <= CONSTS[ext_index[CONST_W-1:0]];
+          end
+        end
+        EXT_COUNT: held_operand <= 32'(count);
+        EXT_REL_X: begin
+          held_operand <= elem_x[slot_idx];
+          ref_a <= elem_x[ref_idx];
+        end
+        EXT_REL_Y: begin
+          held_operand <= elem_y[slot_idx];
+          ref_a <= elem_y[ref_idx];
+        end
+        EXT_REL_Z: begin
+          held_operand <= elem_z[slot_idx];
+          ref_a <= elem_z[ref_idx];
+        end
+        default:   held_operand <= own_operand;
+      endcase
+    end
+  end
+
+  // Integer forms, the parent's own kinds from the parent
+  always_comb begin
+    unique case (held_kind)
+      EXT_CONST, EXT_COUNT: ext_value = held_operand;
+      EXT_REL_X, EXT_REL_Y, EXT_REL_Z: ext_value = held_present ? held_operand - ref_a : '0;
+      default: ext_value = own_value;
+    endcase
   end
 
   // Issue stage

@@ -19,10 +19,10 @@ module lv_solve #(
   localparam int unsigned RANGE_FRAC = 20;
   localparam int unsigned D_LO_W = 8;
   localparam int unsigned EXT_KIND_W = 4;
-  localparam int unsigned CONST_W = $clog2(CONSTS_N);
+  localparam int unsigned EXT_INDEX_W = $clog2(CONSTS_N);
   localparam int unsigned CH_IDX_W = N_CH > 1 ? $clog2(N_CH) : 1;
 
-  // Ext sources, in the assembler's order
+  // Ext sources, in the assembler's order, with those of the sequencer first
   typedef enum logic [EXT_KIND_W-1:0] {
     EXT_NONE  = 4'd0,
     EXT_CONST = 4'd1,
@@ -68,11 +68,12 @@ module lv_solve #(
   logic [LONG_INDEX_W-1:0] long_index;
   fpe_long_t long_data;
   logic [5:0] scale;
-  logic issue_a;
   logic [EXT_KIND_W-1:0] ext_code;
-  logic [CONST_W-1:0] ext_index;
   logic [CH_W-1:0] slot_ch;
-  logic slot_present;
+  logic [31:0] operand;
+  logic [EXT_KIND_W-1:0] held_code;
+  logic [31:0] held_operand;
+  logic held_present;
   logic [31:0] ext_value;
   logic [3:0][31:0] results;
   logic [FPE_PREDS-1:0] preds;
@@ -92,7 +93,10 @@ module lv_solve #(
       .LOOP_LAST     (LOOP_LAST),
       .LOOP_COUNT    (LOOP_COUNT),
       .EXT_KIND_W    (EXT_KIND_W),
-      .EXT_INDEX_W   (CONST_W),
+      .EXT_INDEX_W   (EXT_INDEX_W),
+      .CONSTS_N      (CONSTS_N),
+      .CONSTS        (CONSTS),
+      .REL_SCALE     (COORD_FRAC),
       .RESULT_REGS   ({RESULT_RANGE, RESULT_Z, RESULT_Y, RESULT_X})
   ) u_seq (
       .clk         (clk),
@@ -106,17 +110,23 @@ module lv_solve #(
       .step        (step),
       .ref_ch      (job_q.ref_ch),
       .mask        (job_q.mask),
+      .count       (job_q.count),
+      .elem_x      (geom.x[job_q.bank]),
+      .elem_y      (geom.y[job_q.bank]),
+      .elem_z      (geom.z[job_q.bank]),
+      .planar      (1'b0),
       .rom_addr    (rom_addr),
       .rom_data    (rom_data),
       .long_index  (long_index),
       .long_data   (long_data),
-      .ext_issue   (issue_a),
       .ext_kind    (ext_code),
-      .ext_index   (ext_index),
       .slot_ch     (slot_ch),
-      .slot_present(slot_present),
-      .ext_scale   (scale),
-      .ext_value   (ext_value),
+      .own_scale   (scale),
+      .own_operand (operand),
+      .held_kind   (held_code),
+      .held_operand(held_operand),
+      .held_present(held_present),
+      .own_value   (ext_value),
       .fpe         (fpe),
       .results     (results),
       .preds       (preds),
@@ -143,77 +153,39 @@ module lv_solve #(
   end
 
   // Ext decode
-  logic [CONST_W-1:0] const_index;
-  logic [CH_IDX_W-1:0] slot_idx;
   logic [CH_IDX_W-1:0] ref_idx;
-  ext_kind_e kind_a;
-  logic [31:0] operand_a;
-  logic [31:0] ref_a;
-  logic present_a;
+  ext_kind_e held_kind;
 
-  assign ext_kind = ext_kind_e'(ext_code);
-  assign const_index = ext_index;
-  assign slot_idx = slot_ch[CH_IDX_W-1:0];
-  assign ref_idx = job_q.ref_ch[CH_IDX_W-1:0];
+  assign ext_kind  = ext_kind_e'(ext_code);
+  assign held_kind = ext_kind_e'(held_code);
+  assign ref_idx   = job_q.ref_ch[CH_IDX_W-1:0];
 
   function automatic logic [5:0] ext_scale(input ext_kind_e kind);
     unique case (kind)
-      EXT_REL_X, EXT_REL_Y, EXT_REL_Z, EXT_REF_X, EXT_REF_Y, EXT_REF_Z: return 6'(COORD_FRAC);
+      EXT_REF_X, EXT_REF_Y, EXT_REF_Z: return 6'(COORD_FRAC);
       EXT_D, EXT_D_HI, EXT_D_LO: return 6'(RANGE_FRAC);
       default: return '0;
     endcase
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      kind_a <= EXT_NONE;
-    end else begin
-      kind_a <= issue_a ? ext_kind : EXT_NONE;
-    end
-  end
-
-  // Ext source select
-  always_ff @(posedge clk) begin
-    if (issue_a) begin
-      present_a <= slot_present;
-      ref_a <= '0;
-      unique case (ext_kind)
-        EXT_CONST: begin
-          operand_a <= '0;
-          if ({1'b0, const_index} < (CONST_W + 1)'(CONSTS_N)) begin
-            operand_a <= CONSTS[const_index];
-          end
-        end
-        EXT_COUNT: operand_a <= 32'(job_q.count);
-        EXT_REL_X: begin
-          operand_a <= geom.x[job_q.bank][slot_idx];
-          ref_a <= geom.x[job_q.bank][ref_idx];
-        end
-        EXT_REL_Y: begin
-          operand_a <= geom.y[job_q.bank][slot_idx];
-          ref_a <= geom.y[job_q.bank][ref_idx];
-        end
-        EXT_REL_Z: begin
-          operand_a <= geom.z[job_q.bank][slot_idx];
-          ref_a <= geom.z[job_q.bank][ref_idx];
-        end
-        EXT_REF_X: operand_a <= geom.x[job_q.bank][ref_idx];
-        EXT_REF_Y: operand_a <= geom.y[job_q.bank][ref_idx];
-        EXT_REF_Z: operand_a <= geom.z[job_q.bank][ref_idx];
-        EXT_D, EXT_D_HI, EXT_D_LO: operand_a <= job_q.range_diff[slot_ch];
-        default: operand_a <= '0;
-      endcase
-    end
-  end
-
-  // Integer forms of the ext sources
+  // Own ext source select
   always_comb begin
-    unique case (kind_a)
-      EXT_CONST, EXT_COUNT, EXT_REF_X, EXT_REF_Y, EXT_REF_Z: ext_value = operand_a;
-      EXT_REL_X, EXT_REL_Y, EXT_REL_Z: ext_value = present_a ? operand_a - ref_a : '0;
-      EXT_D: ext_value = present_a ? operand_a : '0;
-      EXT_D_HI: ext_value = present_a ? {operand_a[31:D_LO_W], D_LO_W'(0)} : '0;
-      EXT_D_LO: ext_value = present_a ? 32'(operand_a[D_LO_W-1:0]) : '0;
+    unique case (ext_kind)
+      EXT_REF_X: operand = geom.x[job_q.bank][ref_idx];
+      EXT_REF_Y: operand = geom.y[job_q.bank][ref_idx];
+      EXT_REF_Z: operand = geom.z[job_q.bank][ref_idx];
+      EXT_D, EXT_D_HI, EXT_D_LO: operand = job_q.range_diff[slot_ch];
+      default: operand = '0;
+    endcase
+  end
+
+  // Integer forms of the own ext sources
+  always_comb begin
+    unique case (held_kind)
+      EXT_REF_X, EXT_REF_Y, EXT_REF_Z: ext_value = held_operand;
+      EXT_D: ext_value = held_present ? held_operand : '0;
+      EXT_D_HI: ext_value = held_present ? {held_operand[31:D_LO_W], D_LO_W'(0)} : '0;
+      EXT_D_LO: ext_value = held_present ? 32'(held_operand[D_LO_W-1:0]) : '0;
       default: ext_value = '0;
     endcase
   end

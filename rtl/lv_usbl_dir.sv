@@ -21,10 +21,8 @@ module lv_usbl_dir #(
   localparam int unsigned SPEED_FRAC = 16;
   localparam int unsigned EXT_KIND_W = 4;
   localparam int unsigned EXT_INDEX_W = 3;
-  localparam int unsigned CONST_W = $clog2(CONSTS_N);
-  localparam int unsigned CH_IDX_W = N_CH > 1 ? $clog2(N_CH) : 1;
 
-  // Ext sources, in the assembler's order
+  // Ext sources, in the assembler's order, with those of the sequencer first
   typedef enum logic [EXT_KIND_W-1:0] {
     EXT_NONE           = 4'd0,
     EXT_CONST          = 4'd1,
@@ -44,8 +42,7 @@ module lv_usbl_dir #(
   // Reject a ROM that was generated for another layout
   localparam int unsigned LONG_ENTRY_W = $bits(fpe_long_t);
 
-  if (LONG_W != LONG_ENTRY_W || LONG_WORDS > 2 ** LONG_INDEX_W || CONST_W > EXT_INDEX_W
-      || ROM_WORDS > 2 ** ROM_ADDR_W)
+  if (LONG_W != LONG_ENTRY_W || LONG_WORDS > 2 ** LONG_INDEX_W || ROM_WORDS > 2 ** ROM_ADDR_W)
   begin : g_bad_rom
     $error("lv_usbl_dir: long table layout differs from the generated ROM");
   end
@@ -57,6 +54,11 @@ module lv_usbl_dir #(
   end
 
   usbl_job_t job_q;
+  logic planar_q;
+  logic below_q;
+  logic [NCO_W-1:0] nco_q;
+  logic [31:0] residual_limit_q;
+  logic [31:0] norm_limit_q;
   logic job_accept;
   logic busy;
 
@@ -67,11 +69,12 @@ module lv_usbl_dir #(
   logic [LONG_INDEX_W-1:0] long_index;
   fpe_long_t long_data;
   logic [5:0] scale;
-  logic issue_a;
   logic [EXT_KIND_W-1:0] ext_code;
-  logic [EXT_INDEX_W-1:0] ext_index;
   logic [CH_W-1:0] slot_ch;
-  logic slot_present;
+  logic [31:0] operand;
+  logic [EXT_KIND_W-1:0] held_code;
+  logic [31:0] held_operand;
+  logic held_present;
   logic [31:0] ext_value;
   logic [3:0][31:0] results;
   logic [FPE_PREDS-1:0] preds;
@@ -96,6 +99,9 @@ module lv_usbl_dir #(
       .LOOP_COUNT    (1),
       .EXT_KIND_W    (EXT_KIND_W),
       .EXT_INDEX_W   (EXT_INDEX_W),
+      .CONSTS_N      (CONSTS_N),
+      .CONSTS        (CONSTS),
+      .REL_SCALE     (ELEM_FRAC),
       .RESULT_REGS   ({RESULT_RHO, RESULT_UZ, RESULT_UY, RESULT_UX})
   ) u_seq (
       .clk         (clk),
@@ -111,17 +117,23 @@ module lv_usbl_dir #(
       // verilator lint_on PINCONNECTEMPTY
       .ref_ch      (job_q.ref_ch),
       .mask        (job_q.mask),
+      .count       (job_q.count),
+      .elem_x      (geom.x[job_q.bank]),
+      .elem_y      (geom.y[job_q.bank]),
+      .elem_z      (geom.z[job_q.bank]),
+      .planar      (planar_q),
       .rom_addr    (rom_addr),
       .rom_data    (rom_data),
       .long_index  (long_index),
       .long_data   (long_data),
-      .ext_issue   (issue_a),
       .ext_kind    (ext_code),
-      .ext_index   (ext_index),
       .slot_ch     (slot_ch),
-      .slot_present(slot_present),
-      .ext_scale   (scale),
-      .ext_value   (ext_value),
+      .own_scale   (scale),
+      .own_operand (operand),
+      .held_kind   (held_code),
+      .held_operand(held_operand),
+      .held_present(held_present),
+      .own_value   (ext_value),
       .fpe         (fpe),
       .results     (results),
       .preds       (preds),
@@ -132,12 +144,6 @@ module lv_usbl_dir #(
   );
 
   // Take the job with its bank's mode and the settings read at acceptance
-  logic planar_q;
-  logic below_q;
-  logic [NCO_W-1:0] nco_q;
-  logic [31:0] residual_limit_q;
-  logic [31:0] norm_limit_q;
-
   always_ff @(posedge clk) begin
     if (job_accept) begin
       job_q <= ujobs.data;
@@ -156,81 +162,40 @@ module lv_usbl_dir #(
   end
 
   // Ext decode
-  logic [CH_IDX_W-1:0] slot_idx;
-  logic [CH_IDX_W-1:0] ref_idx;
-  ext_kind_e kind_a;
-  logic [31:0] operand_a;
-  logic [31:0] ref_a;
-  logic present_a;
+  ext_kind_e held_kind;
 
-  assign ext_kind = ext_kind_e'(ext_code);
-  assign slot_idx = slot_ch[CH_IDX_W-1:0];
-  assign ref_idx  = job_q.ref_ch[CH_IDX_W-1:0];
+  assign ext_kind  = ext_kind_e'(ext_code);
+  assign held_kind = ext_kind_e'(held_code);
 
   function automatic logic [5:0] ext_scale(input ext_kind_e kind);
     unique case (kind)
-      EXT_REL_X, EXT_REL_Y, EXT_REL_Z: return 6'(ELEM_FRAC);
-      EXT_FINE: return 6'(FINE_FRAC);
+      EXT_FINE:  return 6'(FINE_FRAC);
       EXT_SPEED: return 6'(SPEED_FRAC);
-      EXT_NCO: return 6'(NCO_W);
-      default: return '0;
+      EXT_NCO:   return 6'(NCO_W);
+      default:   return '0;
     endcase
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      kind_a <= EXT_NONE;
-    end else begin
-      kind_a <= issue_a ? ext_kind : EXT_NONE;
-    end
-  end
-
-  // Ext source select. Planar mode loads every z as 0, so the program never
-  // reads the z coordinates there.
-  always_ff @(posedge clk) begin
-    if (issue_a) begin
-      present_a <= slot_present;
-      ref_a <= '0;
-      unique case (ext_kind)
-        EXT_CONST: begin
-          operand_a <= '0;
-          if ({1'b0, ext_index} < (EXT_INDEX_W + 1)'(CONSTS_N)) begin
-            operand_a <= CONSTS[ext_index[CONST_W-1:0]];
-          end
-        end
-        EXT_COUNT: operand_a <= 32'(job_q.count);
-        EXT_REL_X: begin
-          operand_a <= geom.x[job_q.bank][slot_idx];
-          ref_a <= geom.x[job_q.bank][ref_idx];
-        end
-        EXT_REL_Y: begin
-          operand_a <= geom.y[job_q.bank][slot_idx];
-          ref_a <= geom.y[job_q.bank][ref_idx];
-        end
-        EXT_REL_Z: begin
-          present_a <= slot_present && !planar_q;
-          operand_a <= geom.z[job_q.bank][slot_idx];
-          ref_a <= geom.z[job_q.bank][ref_idx];
-        end
-        EXT_FINE: operand_a <= job_q.fine[slot_ch];
-        EXT_SPEED: operand_a <= 32'(ucfg.speed[job_q.bank]);
-        EXT_NCO: operand_a <= nco_q;
-        EXT_PLANAR: operand_a <= 32'(planar_q);
-        EXT_SIDE: operand_a <= below_q ? '1 : 32'd1;
-        EXT_RESIDUAL_LIMIT: operand_a <= residual_limit_q;
-        EXT_NORM_LIMIT: operand_a <= norm_limit_q;
-        default: operand_a <= '0;
-      endcase
-    end
-  end
-
-  // Integer forms of the ext sources
+  // Own ext source select
   always_comb begin
-    unique case (kind_a)
-      EXT_REL_X, EXT_REL_Y, EXT_REL_Z: ext_value = present_a ? operand_a - ref_a : '0;
-      EXT_FINE: ext_value = present_a ? operand_a : '0;
+    unique case (ext_kind)
+      EXT_FINE: operand = job_q.fine[slot_ch];
+      EXT_SPEED: operand = 32'(ucfg.speed[job_q.bank]);
+      EXT_NCO: operand = nco_q;
+      EXT_PLANAR: operand = 32'(planar_q);
+      EXT_SIDE: operand = below_q ? '1 : 32'd1;
+      EXT_RESIDUAL_LIMIT: operand = residual_limit_q;
+      EXT_NORM_LIMIT: operand = norm_limit_q;
+      default: operand = '0;
+    endcase
+  end
+
+  // Integer forms of the own ext sources
+  always_comb begin
+    unique case (held_kind)
+      EXT_FINE: ext_value = held_present ? held_operand : '0;
       EXT_NONE: ext_value = '0;
-      default: ext_value = operand_a;
+      default:  ext_value = held_operand;
     endcase
   end
 
