@@ -129,6 +129,37 @@ formal:
 	done
 	@echo "formal: passed"
 
+# Sequential equivalence of lv_solve with the release 1.0 RTL, taken from git
+SOLVE_RELEASE := c9fea596b0ab6f9bb2e7c3370ce1e0c4d134ff02
+SOLVE_EQ_DIR := $(BUILD)/solve_eq
+SOLVE_EQ_BUDGET ?= 1800
+SOLVE_EQ_COMMON = $(1)/lv_pkg.sv $(1)/if/lv_geom_if.sv $(1)/if/lv_stream_if.sv $(1)/if/lv_fpe_if.sv
+SOLVE_EQ_READ = read_slang -I $(1) $(call SOLVE_EQ_COMMON,$(1)) $(2) $(1)/lv_solve.sv \
+	formal/lv_solve_ports.sv --top lv_solve_ports
+
+.PHONY: solve-equivalence
+solve-equivalence:
+	@echo "solve-equivalence: lv_solve against release 1.0 ($(SOLVE_RELEASE))"
+	rm -rf $(SOLVE_EQ_DIR)
+	mkdir -p $(SOLVE_EQ_DIR)/release
+	git archive $(SOLVE_RELEASE) rtl | tar -x -C $(SOLVE_EQ_DIR)/release
+	@echo "solve-equivalence: writing both designs as AIGER"
+	TMPDIR=/tmp yosys -q -l $(SOLVE_EQ_DIR)/release.log -p "$(call SOLVE_EQ_READ,$(SOLVE_EQ_DIR)/release/rtl); \
+		script formal/solve_aiger.ys; write_aiger -zinit -symbols $(SOLVE_EQ_DIR)/release.aig" \
+		> /dev/null & \
+	TMPDIR=/tmp yosys -q -l $(SOLVE_EQ_DIR)/current.log -p "$(call SOLVE_EQ_READ,rtl,rtl/lv_fpe_seq.sv); \
+		script formal/solve_aiger.ys; write_aiger -zinit -symbols $(SOLVE_EQ_DIR)/current.aig" \
+		> /dev/null; \
+	status=$$?; wait $$! || exit 1; exit $$status
+	@echo "solve-equivalence: induction with dsec, budget $(SOLVE_EQ_BUDGET) s"
+	TMPDIR=/tmp timeout $(SOLVE_EQ_BUDGET) yosys-abc \
+		-c "dsec -v $(SOLVE_EQ_DIR)/release.aig $(SOLVE_EQ_DIR)/current.aig" > $(SOLVE_EQ_DIR)/dsec.log 2>&1 \
+		|| (tail -5 $(SOLVE_EQ_DIR)/dsec.log; echo "solve-equivalence: dsec did not finish"; exit 1)
+	@tail -3 $(SOLVE_EQ_DIR)/dsec.log
+	@grep -q "^Networks are equivalent" $(SOLVE_EQ_DIR)/dsec.log \
+		|| (echo "solve-equivalence: not proved"; exit 1)
+	@echo "solve-equivalence: passed"
+
 # Cases too long for every run
 test-long:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --long --build $(BUILD)
