@@ -33,3 +33,7 @@ NETLIST_RESET_CMD = $(SIM4_TOOL) sim -nospecify --top lv_reset_tb --seed 1 --bui
 	$(NETLIST_SOURCES) syn/netlist/lv_reset_tb.sv
 NETLIST_TEST_CMD = $(SIM4_TOOL) sim -nospecify --top lv_tb --seed 1 --build-threads $(JOBS) \
 	$(NETLIST_SOURCES) $(NETLIST_TB_FILES) +case=$(NETLIST_DIR)/cases/$(NETLIST_CASE)
+
+# CORDIC unit bench in the four-state simulator
+CORDIC_SIM4_CMD = $(SIM4_TOOL) sim --top lv_cordic_tb --seed 1 --build-threads $(JOBS) \
+	$(CORDIC_SOURCES) +vectors=$(CORDIC_SIM4_DIR)/vectors.txt
