@@ -334,7 +334,7 @@ netlist-reset: $(NETLIST_GATES)
 CORDIC_SOURCES := rtl/lv_pkg.sv +incdir+rtl rtl/lv_cordic.sv dv/checkers/lv_cordic_checker.sv \
 	dv/checkers/lv_cordic_bind.sv dv/unit/cordic/lv_cordic_tb.sv
 
-.PHONY: unit-cordic
+.PHONY: unit-cordic unit-cordic-4state
 unit-cordic:
 	@mkdir -p $(BUILD)/cordic
 	@echo "cordic: writing vectors"
@@ -356,6 +356,18 @@ unit-cordic:
 			$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/cordic_detect_$$size.dat) \
 			|| exit 1; \
 	done
+
+# The same bench in the four-state simulator, on the vectors of unit-cordic
+# (CORDIC_RANDOM sets the number of random vectors)
+CORDIC_SIM4_DIR := $(BUILD)/cordic_4state
+
+unit-cordic-4state:
+	@mkdir -p $(CORDIC_SIM4_DIR)
+	@echo "cordic: writing vectors"
+	$(PYTHON) dv/unit/cordic/gen_vectors.py --out $(CORDIC_SIM4_DIR) \
+		$(if $(CORDIC_RANDOM),--random $(CORDIC_RANDOM))
+	@echo "cordic: four-state run"
+	$(CORDIC_SIM4_CMD)
 
 # Unwrap unit, full and proof size, against the unwrap model
 .PHONY: unit-unwrap unit-unwrap-full unit-unwrap-proof
