@@ -273,8 +273,7 @@ CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
 	asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
 	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 NETLIST_SOURCES = rtl/lv_pkg.sv $(MACRO_MODELS) $(CELL_MODELS) $(NETLIST_GATES) syn/netlist/lv_top.sv
-NETLIST_TB_FILES = $(filter-out dv/tb/lv_tb_monitor.sv dv/tb/lv_tb_trace.sv dv/tb/lv_tb_queue.sv,$(TB_FILES)) \
-	syn/netlist/lv_tb_monitor.sv
+NETLIST_TB_FILES = +define+LV_TB_NETLIST $(filter-out dv/tb/lv_tb_trace.sv dv/tb/lv_tb_queue.sv,$(TB_FILES))
 NETLIST_CASE ?= netlist_ping
 
 .PHONY: netlist-test netlist-reset

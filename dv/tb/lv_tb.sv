@@ -3,13 +3,11 @@
 `timescale 1ns / 1ps
 
 // Build the Levee-USBL testbench with LV_USBL_TB defined. Both tops have the same ports, so
-// only the block and its internal link monitor change.
+// only the block and the links that the monitor logs change.
 `ifdef LV_USBL_TB
 `define LV_TB_BLOCK lv_usbl_top
-`define LV_TB_MONITOR lv_usbl_tb_monitor
 `else
 `define LV_TB_BLOCK lv_top
-`define LV_TB_MONITOR lv_tb_monitor
 `endif
 
 module lv_tb;
@@ -163,7 +161,7 @@ module lv_tb;
       .mismatches(mismatches)
   );
 
-  `LV_TB_MONITOR u_monitor (
+  lv_tb_monitor u_monitor (
       .clk(clk),
       .tb_rst_n(power_up_n),
       .rst_n(rst_n),
