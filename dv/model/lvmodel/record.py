@@ -46,47 +46,60 @@ def finish_status(flags):
     return status_word(names)
 
 
-def pack(record, sequence):
-    status = record["status"]
-    beat0 = (status & 0xFFF) | (record["count"] & 0xF) << 12 | (record["code"] & 0x7) << 16
-    beat0 |= (record["bank"] & 1) << 19 | (record["ref_ch"] & 0x7) << 20 | (record["mask"] & 0xFF) << 24
-    beat0 |= (sequence & MASK32) << 32
-    beat1 = record["t_ref"] & ((1 << 60) - 1)
-    if status & 1:
-        x, y, z, distance = record["x"], record["y"], record["z"], record["range"]
-    else:
-        x = y = z = distance = QNAN
-    beat2 = (x & MASK32) | (y & MASK32) << 32
-    beat3 = (z & MASK32) | (distance & MASK32) << 32
-    dt = [value & MASK32 for value in record["dt"]] + [0] * (8 - len(record["dt"]))
+def pack_beats(entry, sequence, words, tail, planar=0):
+    # Pack the header, t_ref, four result words and eight per-channel words of a record
+    beat0 = (entry["status"] & 0xFFF) | (entry["count"] & 0xF) << 12 | (entry["code"] & 0x7) << 16
+    beat0 |= (entry["bank"] & 1) << 19 | (entry["ref_ch"] & 0x7) << 20 | (planar & 1) << 23
+    beat0 |= (entry["mask"] & 0xFF) << 24 | (sequence & MASK32) << 32
+    beat1 = entry["t_ref"] & ((1 << 60) - 1)
+    beat2 = (words[0] & MASK32) | (words[1] & MASK32) << 32
+    beat3 = (words[2] & MASK32) | (words[3] & MASK32) << 32
+    tail = [value & MASK32 for value in tail] + [0] * (8 - len(tail))
     beats = [beat0, beat1, beat2, beat3]
     for pair in range(4):
-        beats.append(dt[2 * pair] | dt[2 * pair + 1] << 32)
+        beats.append(tail[2 * pair] | tail[2 * pair + 1] << 32)
     return beats
 
 
-def unpack(beats):
+def unpack_beats(beats, planar=False):
+    # Give the header fields, the four result words and the signed per-channel words
     beat0 = beats[0]
-    dt = []
+    tail = []
     for pair in range(4):
         for half in range(2):
             value = (beats[4 + pair] >> (32 * half)) & MASK32
-            dt.append(value - (1 << 32) if value >> 31 else value)
-    return {
+            tail.append(value - (1 << 32) if value >> 31 else value)
+    fields = {
         "status": beat0 & 0xFFF,
         "count": (beat0 >> 12) & 0xF,
         "code": (beat0 >> 16) & 0x7,
         "bank": (beat0 >> 19) & 1,
         "ref_ch": (beat0 >> 20) & 0x7,
+    }
+    if planar:
+        fields["planar"] = (beat0 >> 23) & 1
+    fields.update({
         "mask": (beat0 >> 24) & 0xFF,
         "sequence": beat0 >> 32,
         "t_ref": beats[1] & ((1 << 60) - 1),
-        "x": beats[2] & MASK32,
-        "y": beats[2] >> 32,
-        "z": beats[3] & MASK32,
-        "range": beats[3] >> 32,
-        "dt": dt,
-    }
+    })
+    words = [beats[2] & MASK32, beats[2] >> 32, beats[3] & MASK32, beats[3] >> 32]
+    return fields, words, tail
+
+
+def pack(record, sequence):
+    if record["status"] & 1:
+        words = [record["x"], record["y"], record["z"], record["range"]]
+    else:
+        words = [QNAN] * 4
+    return pack_beats(record, sequence, words, record["dt"])
+
+
+def unpack(beats):
+    fields, words, dt = unpack_beats(beats)
+    fields.update(zip(("x", "y", "z", "range"), words))
+    fields["dt"] = dt
+    return fields
 
 
 def read_beats(path):

@@ -6,11 +6,11 @@ import pathlib
 
 import numpy as np
 
-from . import solver
+from . import record, solver
 
-QNAN = 0x7FC00000
-BEATS = 8
-MASK32 = 0xFFFFFFFF
+QNAN = record.QNAN
+BEATS = record.BEATS
+MASK32 = record.MASK32
 CHANNELS = 8
 T_UFIX = 10000
 FINE_SCALE = 1 << 20
@@ -211,43 +211,16 @@ def build_record(job, bank, nco_fword, limits=None, late=False):
 
 
 def pack(entry, sequence):
-    beat0 = (entry["status"] & 0xFFF) | (entry["count"] & 0xF) << 12 | (entry["code"] & 0x7) << 16
-    beat0 |= (entry["bank"] & 1) << 19 | (entry["ref_ch"] & 0x7) << 20 | (entry["planar"] & 1) << 23
-    beat0 |= (entry["mask"] & 0xFF) << 24 | (sequence & MASK32) << 32
-    beat1 = entry["t_ref"] & ((1 << 60) - 1)
-    beat2 = (entry["ux"] & MASK32) | (entry["uy"] & MASK32) << 32
-    beat3 = (entry["uz"] & MASK32) | (entry["rho"] & MASK32) << 32
-    fine = [value & MASK32 for value in entry["fine"]] + [0] * (CHANNELS - len(entry["fine"]))
-    beats = [beat0, beat1, beat2, beat3]
-    for pair in range(4):
-        beats.append(fine[2 * pair] | fine[2 * pair + 1] << 32)
-    return beats
+    words = [entry["ux"], entry["uy"], entry["uz"], entry["rho"]]
+    return record.pack_beats(entry, sequence, words, entry["fine"], planar=entry["planar"])
 
 
 def unpack(beats):
-    beat0 = beats[0]
-    fine = []
-    for pair in range(4):
-        for half in range(2):
-            value = (beats[4 + pair] >> (32 * half)) & MASK32
-            fine.append(value - (1 << 32) if value >> 31 else value)
-    return {
-        "status": beat0 & 0xFFF,
-        "count": (beat0 >> 12) & 0xF,
-        "code": (beat0 >> 16) & 0x7,
-        "bank": (beat0 >> 19) & 1,
-        "ref_ch": (beat0 >> 20) & 0x7,
-        "planar": (beat0 >> 23) & 1,
-        "mask": (beat0 >> 24) & 0xFF,
-        "sequence": beat0 >> 32,
-        "t_ref": beats[1] & ((1 << 60) - 1),
-        "ux": beats[2] & MASK32,
-        "uy": beats[2] >> 32,
-        "uz": beats[3] & MASK32,
-        "rho": beats[3] >> 32,
-        "fine": fine,
-        "reserved": beats[1] >> 60,
-    }
+    fields, words, fine = record.unpack_beats(beats, planar=True)
+    fields.update(zip(("ux", "uy", "uz", "rho"), words))
+    fields["fine"] = fine
+    fields["reserved"] = beats[1] >> 60
+    return fields
 
 
 def direction_of(entry):
