@@ -199,7 +199,8 @@ unit-solver-program:
 SOLVE_SOURCES := rtl/lv_pkg.sv rtl/if/lv_geom_if.sv rtl/if/lv_stream_if.sv rtl/if/lv_fpe_if.sv \
 	+incdir+rtl $(addprefix rtl/,$(shell cat rtl/lv_fpe.f)) rtl/lv_fpe_seq.sv rtl/lv_solve.sv \
 	dv/checkers/lv_fpe_checker.sv dv/checkers/lv_solve_checker.sv dv/checkers/lv_prop_latency.sv \
-	dv/checkers/lv_fpe_bind.sv dv/checkers/lv_solve_bind.sv dv/unit/solve/lv_solve_tb.sv
+	dv/checkers/lv_fpe_bind.sv dv/checkers/lv_solve_bind.sv +incdir+dv/unit/solve \
+	dv/unit/solve/lv_solve_tb.sv
 
 .PHONY: unit-solve solver-check
 unit-solve:
@@ -346,7 +347,8 @@ DIR_SOURCES := rtl/lv_pkg.sv rtl/lv_usbl_pkg.sv rtl/if/lv_cfg_if.sv rtl/if/lv_us
 	rtl/if/lv_geom_if.sv rtl/if/lv_stream_if.sv rtl/if/lv_fpe_if.sv \
 	+incdir+rtl $(addprefix rtl/,$(shell cat rtl/lv_fpe.f)) rtl/lv_fpe_seq.sv rtl/lv_usbl_dir.sv \
 	dv/checkers/lv_fpe_checker.sv dv/checkers/lv_usbl_dir_checker.sv \
-	dv/checkers/lv_fpe_bind.sv dv/checkers/lv_usbl_dir_bind.sv dv/unit/dir/lv_usbl_dir_tb.sv
+	dv/checkers/lv_fpe_bind.sv dv/checkers/lv_usbl_dir_bind.sv +incdir+dv/unit/solve \
+	dv/unit/dir/lv_usbl_dir_tb.sv
 
 .PHONY: unit-dir unit-dir-program
 unit-dir:

@@ -9,8 +9,10 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "solve"))
 
 import dir_model as model  # noqa: E402
+from solver_bench import flags_word, verdict, write_expected  # noqa: E402
 
 CHANNELS = model.CHANNELS
 SPEED = 1500.0
@@ -298,11 +300,6 @@ def rule_check(group, item, entry):
     return ok, text
 
 
-def flags_word(job):
-    return (job["gap"] << 4) | (job["aborted"] << 3) | (job["duplicate"] << 2) | \
-        (job["few"] << 1) | int(job["overflow"])
-
-
 def write_files(groups, out):
     out.mkdir(parents=True, exist_ok=True)
     total = sum(len(group["jobs"]) for group in groups)
@@ -329,28 +326,12 @@ def write_files(groups, out):
                 ok, text = rule_check(group, item, entry)
                 rules.write(f"{'PASS' if ok else 'FAIL'} {item['name']}: {text}\n")
                 writes = model.engine_writes(job, config)
-                expect.write(f"{entry['status']:x} {entry['ux']:x} {entry['uy']:x} "
-                             f"{entry['uz']:x} {entry['rho']:x} {len(writes)}\n")
-                for cycle, unit, dst, value in writes:
-                    expect.write(f"{unit} {cycle} {dst} {value:x}\n")
+                write_expected(expect, [entry[key] for key in ("status", "ux", "uy", "uz", "rho")],
+                               writes)
                 done += 1
                 if done % 10 == 0 or done == total:
                     print(f"dir_cases: {done} of {total} records from the operation list", flush=True)
     return total
-
-
-def verdict(path):
-    # Fail on any case whose record breaks its rule, or on a missing list
-    lines = path.read_text().splitlines() if path.exists() else []
-    if not lines:
-        print(f"dir_cases: no rule verdicts in {path}")
-        return 1
-    failed = [line for line in lines if not line.startswith("PASS ")]
-    for line in lines:
-        print(f"dir_cases: {line}")
-    print(f"dir_cases: {len(lines) - len(failed)} of {len(lines)} cases meet the status rules "
-          f"and direction targets")
-    return 1 if failed else 0
 
 
 def main():
@@ -361,7 +342,8 @@ def main():
     parser.add_argument("--seed", type=int, default=11)
     args = parser.parse_args()
     if args.verdict:
-        return verdict(args.out / "rules.txt")
+        return verdict(args.out / "rules.txt", "dir_cases", "rule",
+                       "the status rules and direction targets")
     total = write_files(build_groups(args.seed), args.out)
     print(f"dir_cases: wrote {total} jobs to {args.out}")
     return 0

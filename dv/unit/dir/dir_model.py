@@ -1,6 +1,5 @@
 # Direction solve reference: operation list through softfloat, float64 solve
 
-import importlib.util
 import math
 import pathlib
 import sys
@@ -9,8 +8,10 @@ import numpy as np
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "unit" / "solve"))
 
-from lvmodel import solver  # noqa: E402
+from lvmodel import solver, usbl_solve  # noqa: E402
+from solver_bench import register_writes  # noqa: E402
 
 CHANNELS = 8
 SLOTS = 8
@@ -24,25 +25,8 @@ STATUS = {"VALID": 0, "SINGULAR": 1, "CLAMPED": 2, "FEW": 3, "RESIDUAL": 4, "GAP
           "ABORTED": 6, "DUPLICATE": 7, "LATE": 8, "CAND_OVERFLOW": 9, "NONFINITE": 10,
           "MARGIN": 11}
 
-_ASSEMBLER = []
-_DOCUMENT = []
-
-
-def assembler():
-    # Import the direction assembler once
-    if not _ASSEMBLER:
-        path = ROOT / "scripts" / "lv_usbl_dir_asm.py"
-        spec = importlib.util.spec_from_file_location("lv_usbl_dir_asm", path)
-        module = importlib.util.module_from_spec(spec)
-        spec.loader.exec_module(module)
-        _ASSEMBLER.append(module)
-    return _ASSEMBLER[0]
-
-
-def document():
-    if not _DOCUMENT:
-        _DOCUMENT.append(assembler().ops())
-    return _DOCUMENT[0]
+assembler = usbl_solve.assembler
+document = usbl_solve.operation_list
 
 
 def wrap32(value):
@@ -53,55 +37,19 @@ def status_names(status):
     return [name for name, bit in STATUS.items() if (status >> bit) & 1]
 
 
-def ext_source(job, config, doc):
-    # Ext values as the datapath specification's table gives them
-    constants = {entry["index"]: int(entry["bits"], 16) for entry in doc["constants"]}
+def solve_inputs(job, config):
+    # Give the bank, carrier and limits of a job as the direction solve reads them
     bank = config["banks"][job["bank"]]
-    ref = job["ref_ch"]
-
-    def slot_channel(index):
-        if index >= CHANNELS:
-            return None
-        ch = (ref + index) % CHANNELS
-        return ch if (job["mask"] >> ch) & 1 else None
-
-    def value(kind, index):
-        if kind == "NONE":
-            return 0
-        if kind == "CONST":
-            return constants[index]
-        if kind == "COUNT":
-            return job["count"]
-        if kind == "SPEED":
-            return bank["speed"]
-        if kind == "NCO":
-            return wrap32(config["nco"])
-        if kind == "PLANAR":
-            return int(bank["planar"])
-        if kind == "SIDE":
-            return -1 if bank["below"] else 1
-        if kind == "RESIDUAL_LIMIT":
-            return config["residual_limit"]
-        if kind == "NORM_LIMIT":
-            return config["norm_limit"]
-        ch = slot_channel(index)
-        if ch is None:
-            return 0
-        if kind == "FINE":
-            return wrap32(job["fine"][ch])
-        axis = "XYZ".index(kind[-1])
-        if axis == 2 and bank["planar"]:
-            return 0
-        return wrap32(bank["coords"][ch][axis] - bank["coords"][ref][axis])
-
-    return value
+    shadow = usbl_solve.Bank(job["bank"], bank["coords"], bank["speed"], (1 << CHANNELS) - 1,
+                             bank["planar"], bank["below"])
+    limits = {"residual": config["residual_limit"], "norm": config["norm_limit"]}
+    return shadow, config["nco"], limits
 
 
-def run(job, config, trace=None):
-    doc = document()
-    engine = solver.run_program(doc, ext_source(job, config, doc), trace=trace)
-    out = {key: engine.regs[reg] for key, reg in doc["result_regs"].items()}
-    out.update({key: bool(engine.preds[p]) for key, p in doc["preds"].items()})
+def run(job, config):
+    solved = usbl_solve.solve_binary32(job, *solve_inputs(job, config))
+    out = {key: value for key, value in solved.items() if key != "preds"}
+    out.update(solved["preds"])
     return out
 
 
@@ -109,16 +57,7 @@ def engine_writes(job, config):
     # Register writes of one solve, cycles counted from the accepted job
     if job["aborted"]:
         return []
-    doc = document()
-    entries = []
-    run(job, config, trace=entries)
-    writes = []
-    for item in entries:
-        if item["dst_kind"] == "reg":
-            cycle = item["program_cycle"] + doc["issue_offset"] + item["latency"] - 1
-            writes.append((cycle, 0 if item["unit"] == "main" else 1, item["dst"], item["result"]))
-    writes.sort()
-    return writes
+    return register_writes(usbl_solve.solve_trace(job, *solve_inputs(job, config)))
 
 
 def build_record(job, config):

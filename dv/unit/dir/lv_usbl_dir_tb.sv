@@ -14,12 +14,7 @@ module lv_usbl_dir_tb;
   localparam int unsigned JOB_TIMEOUT = 2000;
   localparam int unsigned MAX_JOBS = 1024;
 
-  typedef struct {
-    int unsigned unit;
-    int unsigned cycle;
-    int unsigned addr;
-    logic [31:0] data;
-  } write_t;
+  `include "lv_solver_bench.svh"
 
   typedef struct {
     usbl_job_t job;
@@ -145,29 +140,23 @@ module lv_usbl_dir_tb;
 
   // Read the cases written by the generator. Verilator scans only into plain
   // variables, so every field passes through a temporary.
-  task automatic load(input string stim_path, input string expect_path);
+  task automatic load();
     int fd;
     int fe;
     int got;
-    int unsigned writes;
     int unsigned delay;
     int unsigned idle;
     int unsigned group;
     int unsigned margin;
     string name;
     case_t item;
-    write_t write;
     write_t list[$];
     logic [63:0] field[9];
+    logic [63:0] words[5];
     logic [63:0] value;
     logic [63:0] other;
     logic [63:0] third;
-    fd = $fopen(stim_path, "r");
-    fe = $fopen(expect_path, "r");
-    if (fd == 0 || fe == 0) begin
-      $display("dir: cannot open %s or %s", stim_path, expect_path);
-      $fatal(1);
-    end
+    open_case_files("dir", fd, fe);
     while (!$feof(
         fd
     )) begin
@@ -194,15 +183,8 @@ module lv_usbl_dir_tb;
       item.group = group;
       item.ready_delay = delay;
       item.idle = idle;
-      item.job.code = CODE_W'(field[0]);
-      item.job.bank = field[1][0];
-      item.job.ref_ch = CH_W'(field[2]);
-      item.job.mask = MAX_CH'(field[3]);
-      item.job.count = 4'(field[4]);
-      item.job.flags = job_flags_t'(field[5][4:0]);
+      `LV_SOLVER_BENCH_HEADER(item.job, field)
       item.job.margin = margin != 0;
-      item.job.close_cycle = CYCLE_W'(field[6]);
-      item.job.t_ref = TAG_W'(field[7]);
       for (int ch = 0; ch < MAX_CH; ch++) begin
         got = $fscanf(fd, "%h", value);
         item.job.fine[ch] = FINE_W'(value);
@@ -216,30 +198,14 @@ module lv_usbl_dir_tb;
         item.planar[bank] = value[0];
         item.below[bank] = other[0];
         item.speed[bank] = SPEED_W'(third);
-        for (int ch = 0; ch < N_CH; ch++) begin
-          got = $fscanf(fd, "%h %h %h\n", value, other, third);
-          item.x[bank][ch] = COORD_W'(value);
-          item.y[bank][ch] = COORD_W'(other);
-          item.z[bank][ch] = COORD_W'(third);
-        end
+        read_coords(fd, item.x[bank], item.y[bank], item.z[bank]);
       end
-      got = $fscanf(fe, "%h %h %h %h %h %d\n", field[0], field[1], field[2], field[3], field[4],
-                    writes);
-      if (got != 6) begin
-        $display("dir: expected file ends before case %s", item.name);
-        $fatal(1);
-      end
-      item.status = STATUS_W'(field[0]);
-      item.ux = field[1][31:0];
-      item.uy = field[2][31:0];
-      item.uz = field[3][31:0];
-      item.rho = field[4][31:0];
-      list.delete();
-      for (int unsigned k = 0; k < writes; k++) begin
-        got = $fscanf(fe, "%d %d %d %h\n", write.unit, write.cycle, write.addr, value);
-        write.data = value[31:0];
-        list.push_back(write);
-      end
+      read_expected(fe, "dir", item.name, words, list);
+      item.status = STATUS_W'(words[0]);
+      item.ux = words[1][31:0];
+      item.uy = words[2][31:0];
+      item.uz = words[3][31:0];
+      item.rho = words[4][31:0];
       cases.push_back(item);
       expected_writes.push_back(list);
     end
@@ -274,30 +240,8 @@ module lv_usbl_dir_tb;
 
   // Compare the engine writes of one job with the operation list
   function automatic int unsigned check_writes(input case_t item, input int unsigned index);
-    int unsigned shown;
-    int unsigned wrong;
-    shown = 0;
-    wrong = 0;
-    if (seen[index].size() != expected_writes[index].size()) begin
-      wrong++;
-      $display("  %s: %0d engine writes, model has %0d", item.name, seen[index].size(),
-               expected_writes[index].size());
-    end
-    for (int k = 0; k < seen[index].size() && k < expected_writes[index].size(); k++) begin
-      if (seen[index][k] != expected_writes[index][k]) begin
-        wrong++;
-        if (shown < 3 && errors <= REPORT_LIMIT) begin
-          $display(
-              "  %s: write %0d is unit %0d cycle %0d reg %0d data %h, model unit %0d cycle %0d reg %0d data %h",
-              item.name, k, seen[index][k].unit, seen[index][k].cycle, seen[index][k].addr,
-              seen[index][k].data, expected_writes[index][k].unit, expected_writes[index][k].cycle,
-              expected_writes[index][k].addr, expected_writes[index][k].data);
-          shown++;
-        end
-      end
-    end
     write_count += seen[index].size();
-    return wrong;
+    return compare_writes(item.name, seen[index], expected_writes[index], errors, 1'b0);
   endfunction
 
   // Load the banks and settings of a group while the unit is idle
@@ -392,11 +336,7 @@ module lv_usbl_dir_tb;
   endtask
 
   initial begin
-    string stim_path;
-    string expect_path;
-    if (!$value$plusargs("stim=%s", stim_path)) stim_path = "stim.txt";
-    if (!$value$plusargs("expect=%s", expect_path)) expect_path = "expect.txt";
-    load(stim_path, expect_path);
+    load();
     if (cases.size() == 0 || cases.size() > MAX_JOBS) begin
       $fatal(1, "dir: %0d jobs loaded, expected 1 to %0d", cases.size(), MAX_JOBS);
     end

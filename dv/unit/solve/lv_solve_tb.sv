@@ -11,12 +11,7 @@ module lv_solve_tb;
   localparam int unsigned REPORT_LIMIT = 8;
   localparam int unsigned JOB_TIMEOUT = 4000;
 
-  typedef struct {
-    int unsigned unit;
-    int unsigned cycle;
-    int unsigned addr;
-    logic [31:0] data;
-  } write_t;
+  `include "lv_solver_bench.svh"
 
   typedef struct {
     job_t job;
@@ -108,26 +103,19 @@ module lv_solve_tb;
 
   // Read the cases written by the generator. Verilator scans only into plain
   // variables, so every field passes through a temporary.
-  task automatic load(input string stim_path, input string expect_path);
+  task automatic load();
     int fd;
     int fe;
     int got;
-    int unsigned writes;
     int unsigned delay;
     string name;
     case_t item;
-    write_t write;
     write_t list[$];
     logic [63:0] field[9];
+    logic [63:0] words[5];
     logic [63:0] value;
     logic [63:0] other;
-    logic [63:0] third;
-    fd = $fopen(stim_path, "r");
-    fe = $fopen(expect_path, "r");
-    if (fd == 0 || fe == 0) begin
-      $display("solve: cannot open %s or %s", stim_path, expect_path);
-      $fatal(1);
-    end
+    open_case_files("solve", fd, fe);
     while (!$feof(
         fd
     )) begin
@@ -149,44 +137,21 @@ module lv_solve_tb;
       item = '{default: '0, name: ""};
       item.name = name;
       item.ready_delay = delay;
-      item.job.code = CODE_W'(field[0]);
-      item.job.bank = field[1][0];
-      item.job.ref_ch = CH_W'(field[2]);
-      item.job.mask = MAX_CH'(field[3]);
-      item.job.count = 4'(field[4]);
-      item.job.flags = job_flags_t'(field[5][4:0]);
-      item.job.close_cycle = CYCLE_W'(field[6]);
-      item.job.t_ref = TAG_W'(field[7]);
+      `LV_SOLVER_BENCH_HEADER(item.job, field)
       for (int ch = 0; ch < MAX_CH; ch++) begin
         got = $fscanf(fd, "%h %h\n", value, other);
         item.job.range_diff[ch] = RANGE_W'(value);
         item.job.dt[ch] = DT_W'(other);
       end
       for (int bank = 0; bank < BANKS; bank++) begin
-        for (int ch = 0; ch < N_CH; ch++) begin
-          got = $fscanf(fd, "%h %h %h\n", value, other, third);
-          item.x[bank][ch] = COORD_W'(value);
-          item.y[bank][ch] = COORD_W'(other);
-          item.z[bank][ch] = COORD_W'(third);
-        end
+        read_coords(fd, item.x[bank], item.y[bank], item.z[bank]);
       end
-      got = $fscanf(fe, "%h %h %h %h %h %d\n", field[0], field[1], field[2], field[3], field[4],
-                    writes);
-      if (got != 6) begin
-        $display("solve: expected file ends before case %s", item.name);
-        $fatal(1);
-      end
-      item.status = STATUS_W'(field[0]);
-      item.fix_x = field[1][31:0];
-      item.fix_y = field[2][31:0];
-      item.fix_z = field[3][31:0];
-      item.fix_range = field[4][31:0];
-      list.delete();
-      for (int unsigned k = 0; k < writes; k++) begin
-        got = $fscanf(fe, "%d %d %d %h\n", write.unit, write.cycle, write.addr, value);
-        write.data = value[31:0];
-        list.push_back(write);
-      end
+      read_expected(fe, "solve", item.name, words, list);
+      item.status = STATUS_W'(words[0]);
+      item.fix_x = words[1][31:0];
+      item.fix_y = words[2][31:0];
+      item.fix_z = words[3][31:0];
+      item.fix_range = words[4][31:0];
       cases.push_back(item);
       expected_writes.push_back(list);
     end
@@ -218,24 +183,7 @@ module lv_solve_tb;
 
   // Compare the engine writes with the operation trace
   function automatic void check_writes(input case_t item, input write_t want[$]);
-    int unsigned shown;
-    shown = 0;
-    if (seen.size() != want.size()) begin
-      case_errors++;
-      $display("  %s: %0d engine writes, model has %0d", item.name, seen.size(), want.size());
-    end
-    for (int k = 0; k < seen.size() && k < want.size(); k++) begin
-      if (seen[k] != want[k]) begin
-        case_errors++;
-        if (shown < 3 && errors + case_errors <= REPORT_LIMIT) begin
-          $display(
-              "  %s: write %0d is unit %0d cycle %0d reg %0d data %h, model unit %0d cycle %0d reg %0d data %h",
-              item.name, k, seen[k].unit, seen[k].cycle, seen[k].addr, seen[k].data, want[k].unit,
-              want[k].cycle, want[k].addr, want[k].data);
-          shown++;
-        end
-      end
-    end
+    case_errors += compare_writes(item.name, seen, want, errors + case_errors, 1'b1);
     write_count += seen.size();
   endfunction
 
@@ -300,11 +248,7 @@ module lv_solve_tb;
   endtask
 
   initial begin
-    string stim_path;
-    string expect_path;
-    if (!$value$plusargs("stim=%s", stim_path)) stim_path = "stim.txt";
-    if (!$value$plusargs("expect=%s", expect_path)) expect_path = "expect.txt";
-    load(stim_path, expect_path);
+    load();
     $display("solve: %0d jobs loaded, T_SOLVE %0d", cases.size(), T_SOLVE);
     cycle = 0;
     solving = 1'b0;

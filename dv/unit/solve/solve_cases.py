@@ -2,7 +2,6 @@
 """Solver unit test cases and their expected records, from the model."""
 
 import argparse
-import importlib.util
 import math
 import pathlib
 import sys
@@ -13,6 +12,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from lvmodel import record, solver, solver_study  # noqa: E402
+from solver_bench import flags_word, register_writes, verdict, write_expected  # noqa: E402
 
 SPEED = 1500.0
 RATE = 192000.0
@@ -20,13 +20,6 @@ FRAC = 4096
 SCALE = (int(SPEED * 65536) * 2**25 + 192000) // 384000
 CHANNELS = 8
 T_REF = 0x0123456789ABCDE
-
-
-def load_assembler():
-    spec = importlib.util.spec_from_file_location("lv_asm", ROOT / "scripts" / "lv_asm.py")
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return module
 
 
 class Bank:
@@ -217,7 +210,7 @@ def degenerate_cases(seed):
 
 
 def build_cases(seed, count):
-    asm = load_assembler()
+    asm = solver.assembler()
     rng = np.random.default_rng(seed)
     cases = former_failures(asm, rng)
 
@@ -278,11 +271,6 @@ def build_cases(seed, count):
     return cases + degenerate_cases(seed)
 
 
-def flags_word(job):
-    return (job["gap"] << 4) | (job["aborted"] << 3) | (job["duplicate"] << 2) | \
-        (job["few"] << 1) | int(job["overflow"])
-
-
 def specification_check(case, entry):
     # Judge the model's record against the degeneracy and status rules of the solver
     names = record.status_names(entry["status"])
@@ -312,19 +300,6 @@ def specification_check(case, entry):
     return ok, text
 
 
-def verdict(path):
-    # Fail on any case whose record breaks its rule, or on a missing or unreadable list
-    lines = path.read_text().splitlines() if path.exists() else []
-    if not lines:
-        print(f"solve_cases: no specification verdicts in {path}")
-        return 1
-    failed = [line for line in lines if not line.startswith("PASS ")]
-    for line in lines:
-        print(f"solve_cases: {line}")
-    print(f"solve_cases: {len(lines) - len(failed)} of {len(lines)} cases meet the specification's rules")
-    return 1 if failed else 0
-
-
 def write_files(cases, out):
     out.mkdir(parents=True, exist_ok=True)
     with open(out / "stim.txt", "w") as stim, open(out / "expect.txt", "w") as expect, \
@@ -347,16 +322,8 @@ def write_files(cases, out):
             if case["expect"] is not None:
                 ok, text = specification_check(case, entry)
                 rules.write(f"{'PASS' if ok else 'FAIL'} {case['name']}: {text}\n")
-            writes = []
-            for item in solver.solve_trace(job, bank):
-                if item["dst_kind"] == "reg":
-                    writes.append((item["write_cycle"], 0 if item["unit"] == "main" else 1,
-                                   item["dst"], item["result"]))
-            writes.sort()
-            expect.write(f"{entry['status']:x} {entry['x']:x} {entry['y']:x} {entry['z']:x} "
-                         f"{entry['range']:x} {len(writes)}\n")
-            for cycle, unit, dst, value in writes:
-                expect.write(f"{unit} {cycle} {dst} {value:x}\n")
+            writes = register_writes(solver.solve_trace(job, bank))
+            write_expected(expect, [entry[key] for key in ("status", "x", "y", "z", "range")], writes)
             if (number + 1) % 10 == 0 or number + 1 == len(cases):
                 print(f"solve_cases: {number + 1} of {len(cases)} records from the model", flush=True)
 
@@ -370,7 +337,8 @@ def main():
     parser.add_argument("--count", type=int, default=60)
     args = parser.parse_args()
     if args.verdict:
-        return verdict(args.out / "rules.txt")
+        return verdict(args.out / "rules.txt", "solve_cases", "specification",
+                       "the specification's rules")
     cases = build_cases(args.seed, args.count)
     write_files(cases, args.out)
     print(f"solve_cases: wrote {len(cases)} jobs to {args.out}")
