@@ -65,6 +65,35 @@ def nearest_ping(pings, entry):
     return best[1] if best else None
 
 
+def check_cuts(tally, expected, received, cuts, sim, kind="general"):
+    # Set aside the records that a reset cut, and compare the beats taken of each with the model
+    print("records cut by a reset", flush=True)
+    expected, expected_parts, _ = record.split_cuts(expected, cuts)
+    received, received_parts, _ = record.split_cuts(received, cuts)
+    for cut in cuts:
+        number = int(cut["record"])
+        want = expected_parts.get(number, [])
+        got = received_parts.get(number, [])
+        tally.check(len(want) == int(cut["beats"]) and got == want,
+                    f"record {number} cut after {len(got)} beats, {cut['beats']} expected, "
+                    f"{'equal to' if got == want else 'different from'} the model", kind=kind)
+    seen_cuts = sim.get("record_cuts", [0])[0]
+    tally.check(seen_cuts == len(cuts), f"testbench saw {seen_cuts} records cut by a reset, {len(cuts)} expected",
+                kind=kind)
+    return expected, received
+
+
+def compare_beats(tally, expected, received, kind="general"):
+    # Compare the whole records bit for bit
+    beats = record.BEATS
+    for number in range(min(len(received), len(expected)) // beats):
+        got = received[number * beats:(number + 1) * beats]
+        want = expected[number * beats:(number + 1) * beats]
+        wrong = [beat for beat in range(beats) if got[beat] != want[beat]]
+        tally.check(not wrong, f"record {number} equal" if not wrong else f"record {number} differs in beats {wrong}",
+                    kind=kind)
+
+
 def record_expect(expect, number):
     # Per-record entries override the case-wide expectation
     merged = {key: value for key, value in expect.items() if key != "records"}
@@ -203,18 +232,7 @@ def main(argv=None):
     # Set aside the records that a reset cut, and compare the beats taken of each with the model
     cuts = model.get("cuts", [])
     if cuts:
-        print("records cut by a reset", flush=True)
-        expected, expected_parts, _ = record.split_cuts(expected, cuts)
-        received, received_parts, _ = record.split_cuts(received, cuts)
-        for cut in cuts:
-            number = int(cut["record"])
-            want = expected_parts.get(number, [])
-            got = received_parts.get(number, [])
-            tally.check(len(want) == int(cut["beats"]) and got == want,
-                        f"record {number} cut after {len(got)} beats, {cut['beats']} expected, "
-                        f"{'equal to' if got == want else 'different from'} the model")
-        seen_cuts = sim.get("record_cuts", [0])[0]
-        tally.check(seen_cuts == len(cuts), f"testbench saw {seen_cuts} records cut by a reset, {len(cuts)} expected")
+        expected, received = check_cuts(tally, expected, received, cuts, sim)
 
     # Check the testbench summary
     print("testbench summary", flush=True)
@@ -230,12 +248,7 @@ def main(argv=None):
     tally.check(len(received) % beats == 0, f"{len(received)} beats received, whole records")
     tally.check(len(received) == len(expected),
                 f"{len(received) // beats} records received, {len(expected) // beats} expected")
-    for number in range(min(len(received), len(expected)) // beats):
-        got = received[number * beats:(number + 1) * beats]
-        want = expected[number * beats:(number + 1) * beats]
-        wrong = [beat for beat in range(beats) if got[beat] != want[beat]]
-        text = f"record {number} equal" if not wrong else f"record {number} differs in beats {wrong}"
-        tally.check(not wrong, text)
+    compare_beats(tally, expected, received)
 
     # Decode what the block sent
     entries = [record.unpack(received[n * beats:(n + 1) * beats]) for n in range(len(received) // beats)]

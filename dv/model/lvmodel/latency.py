@@ -13,14 +13,20 @@ LATE_BIT = 8
 
 
 class Timing:
-    """Frame acceptances, register writes, job pushes and resets in the order the testbench logged them."""
+    """Frame acceptances, register writes, job events and resets in the order the testbench logged them.
 
-    def __init__(self, path):
+    ``events`` names the job events that the top's monitor logs, each kept in its own list.
+    """
+
+    def __init__(self, path, events=("push",)):
         self.frames = []
         self.writes = []
         self.pushes = []
+        self.closes = []
+        self.solves = []
         self.segment_of_frame = []
         self.segment = 0
+        lists = {"push": self.pushes, "close": self.closes, "solve": self.solves}
         for number, line in enumerate(path.read_text().splitlines(), 1):
             parts = line.split()
             if not parts:
@@ -32,9 +38,9 @@ class Timing:
                 elif parts[0] == "write":
                     self.writes.append((self.segment, len(self.frames), int(parts[1]), int(parts[2], 16),
                                         int(parts[3], 16), int(parts[4], 16)))
-                elif parts[0] == "push":
-                    self.pushes.append({"segment": self.segment, "cycle": int(parts[1]), "code": int(parts[2]),
-                                        "aborted": bool(int(parts[3]))})
+                elif parts[0] in events:
+                    lists[parts[0]].append({"segment": self.segment, "cycle": int(parts[1]), "code": int(parts[2]),
+                                            "aborted": bool(int(parts[3]))})
                 elif parts[0] == "reset":
                     self.segment += 1
                 elif parts[0] != "record":

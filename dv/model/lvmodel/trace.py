@@ -82,6 +82,22 @@ class Seen:
         return value
 
 
+def parse_issue(kind, cycle, parts):
+    # Decode one main (M) or long (L) issue line of the engine trace
+    if kind == "M":
+        values = [int(value) for value in parts[2:13]]
+        fields = dict(zip(MAIN_FIELDS, values[1:]))
+        fields["cmp"] = CMP_KINDS[fields["cmp"]]
+        a, b, c, ext = (int(value, 16) for value in parts[13:17])
+        bits = int(parts[17], 16)
+        operands = {"a": a, "b": b, "c": c, "ext": ext, "pred": bits >> fields["pred"] & 1}
+        return {"cycle": cycle, "unit": "main", "op": MAIN_OPS[values[0]], "fields": fields, "operands": operands}
+    values = [int(value) for value in parts[2:6]]
+    fields = dict(zip(LONG_FIELDS, values[1:]))
+    operands = {"a": int(parts[6], 16), "b": int(parts[7], 16)}
+    return {"cycle": cycle, "unit": "long", "op": LONG_OPS[values[0]], "fields": fields, "operands": operands}
+
+
 def read_seen(path):
     jobs = []
     preds = 0
@@ -100,22 +116,8 @@ def read_seen(path):
                     jobs[-1].preds.append((cycle, preds))
             elif not jobs:
                 raise ValueError("an engine event before the first job")
-            elif kind == "M":
-                values = [int(value) for value in parts[2:13]]
-                op = MAIN_OPS[values[0]]
-                fields = dict(zip(MAIN_FIELDS, values[1:]))
-                fields["cmp"] = CMP_KINDS[fields["cmp"]]
-                a, b, c, ext = (int(value, 16) for value in parts[13:17])
-                bits = int(parts[17], 16)
-                operands = {"a": a, "b": b, "c": c, "ext": ext, "pred": bits >> fields["pred"] & 1}
-                jobs[-1].issues.append({"cycle": cycle, "unit": "main", "op": op, "fields": fields,
-                                        "operands": operands})
-            elif kind == "L":
-                values = [int(value) for value in parts[2:6]]
-                fields = dict(zip(LONG_FIELDS, values[1:]))
-                operands = {"a": int(parts[6], 16), "b": int(parts[7], 16)}
-                jobs[-1].issues.append({"cycle": cycle, "unit": "long", "op": LONG_OPS[values[0]],
-                                        "fields": fields, "operands": operands})
+            elif kind in ("M", "L"):
+                jobs[-1].issues.append(parse_issue(kind, cycle, parts))
             elif kind == "W":
                 jobs[-1].main_writes[cycle] = (int(parts[2]), int(parts[3], 16))
             elif kind == "V":

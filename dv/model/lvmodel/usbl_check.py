@@ -7,76 +7,18 @@ import pathlib
 import sys
 
 
-from . import record, signal, trace, usbl_solve
-from .check import Tally, read_sim
+from . import latency, record, signal, trace, usbl_solve
+from .check import (Tally, check_cuts, compare_beats, expected_sequence, nearest_ping, read_sim,
+                    record_expect)
 
 RATE = 192000.0
 FINE_SCALE = float(1 << 20)
 TAG_BITS = 60
 
 
-def record_expect(expect, number):
-    # Per-record entries override the case-wide expectation
-    merged = {key: value for key, value in expect.items() if key != "records"}
-    overrides = expect.get("records", [])
-    if number < len(overrides):
-        merged.update(overrides[number])
-    return merged
-
-
-def expected_sequence(model, number):
-    segments = model.get("segments") or [number + 1]
-    starts = [sum(segments[:k]) for k in range(len(segments))]
-    return number - max(first for first in starts if first <= number)
-
-
-def nearest_ping(pings, entry):
-    best = None
-    for ping in pings:
-        if ping["code"] != entry["code"]:
-            continue
-        error = abs(signal.tag_error(entry["t_ref"], ping["arrival"][entry["ref_ch"]]))
-        if best is None or error < best[0]:
-            best = (error, ping)
-    return best[1] if best else None
-
-
 def true_fine(ping, ref_ch, carrier_hz):
     tau = ping["tau"]
     return [carrier_hz / RATE * (tau[ch] - tau[ref_ch]) for ch in range(len(tau))]
-
-
-class Timing:
-    """Frames, writes, closes, solves and resets in the order the testbench logged them."""
-
-    def __init__(self, path):
-        self.frames = []
-        self.writes = []
-        self.closes = []
-        self.solves = []
-        self.pushes = []
-        self.segment = 0
-        for number, line in enumerate(path.read_text().splitlines(), 1):
-            parts = line.split()
-            if not parts:
-                continue
-            try:
-                kind = parts[0]
-                if kind == "frame":
-                    self.frames.append((self.segment, int(parts[1])))
-                elif kind == "write":
-                    self.writes.append((self.segment, len(self.frames), int(parts[1]), int(parts[2], 16),
-                                        int(parts[3], 16), int(parts[4], 16)))
-                elif kind in ("close", "solve", "push"):
-                    event = {"segment": self.segment, "cycle": int(parts[1]), "code": int(parts[2]),
-                             "aborted": bool(int(parts[3]))}
-                    {"close": self.closes, "solve": self.solves, "push": self.pushes}[kind].append(event)
-                elif kind == "reset":
-                    self.segment += 1
-                elif kind != "record":
-                    raise ValueError(f"unknown event {kind}")
-            except (IndexError, ValueError) as error:
-                raise ValueError(f"{path.name} line {number} does not parse ({error}): {line[:80]!r}") from None
 
 
 def read_engine(path):
@@ -101,23 +43,8 @@ def read_engine(path):
                 continue
             if kind == "P":
                 preds.setdefault(segment, []).append((cycle, int(parts[2], 16)))
-            elif kind == "M":
-                values = [int(value) for value in parts[2:13]]
-                fields = dict(zip(trace.MAIN_FIELDS, values[1:]))
-                fields["cmp"] = trace.CMP_KINDS[fields["cmp"]]
-                a, b, c, ext = (int(value, 16) for value in parts[13:17])
-                bits = int(parts[17], 16)
-                operands = {"a": a, "b": b, "c": c, "ext": ext, "pred": bits >> fields["pred"] & 1}
-                issues.setdefault((segment, cycle), []).append(
-                    {"cycle": cycle, "unit": "main", "op": trace.MAIN_OPS[values[0]], "fields": fields,
-                     "operands": operands})
-            elif kind == "L":
-                values = [int(value) for value in parts[2:6]]
-                fields = dict(zip(trace.LONG_FIELDS, values[1:]))
-                operands = {"a": int(parts[6], 16), "b": int(parts[7], 16)}
-                issues.setdefault((segment, cycle), []).append(
-                    {"cycle": cycle, "unit": "long", "op": trace.LONG_OPS[values[0]], "fields": fields,
-                     "operands": operands})
+            elif kind in ("M", "L"):
+                issues.setdefault((segment, cycle), []).append(trace.parse_issue(kind, cycle, parts))
             elif kind == "W":
                 main_writes[(segment, cycle)] = (int(parts[2]), int(parts[3], 16))
             elif kind == "V":
@@ -438,7 +365,7 @@ def main(argv=None):
         sim = read_sim(folder / "sim.txt")
         truth = json.loads((folder / "truth.json").read_text())
         model = json.loads((folder / "model.json").read_text())
-        timing = Timing(folder / "timing.txt")
+        timing = latency.Timing(folder / "timing.txt", events=("close", "solve", "push"))
         expect = model["expect"]
         pings = truth["pings"]
     except (OSError, ValueError, KeyError, TypeError) as error:
@@ -451,19 +378,7 @@ def main(argv=None):
     # Set aside the records that a reset cut
     cuts = model.get("cuts", [])
     if cuts:
-        print("records cut by a reset", flush=True)
-        expected, expected_parts, _ = record.split_cuts(expected, cuts)
-        received, received_parts, _ = record.split_cuts(received, cuts)
-        for cut in cuts:
-            number = int(cut["record"])
-            want = expected_parts.get(number, [])
-            got = received_parts.get(number, [])
-            tally.check(len(want) == int(cut["beats"]) and got == want,
-                        f"record {number} cut after {len(got)} beats, {cut['beats']} expected, "
-                        f"{'equal to' if got == want else 'different from'} the model", kind="records")
-        seen_cuts = sim.get("record_cuts", [0])[0]
-        tally.check(seen_cuts == len(cuts), f"testbench saw {seen_cuts} records cut by a reset, {len(cuts)} expected",
-                    kind="records")
+        expected, received = check_cuts(tally, expected, received, cuts, sim, kind="records")
 
     print("testbench summary", flush=True)
     reported = sim["records"][0]
@@ -476,12 +391,7 @@ def main(argv=None):
                 f"{len(expected) // beats} whole records expected", kind="records")
     tally.check(len(received) == len(expected),
                 f"{len(received) // beats} records received, {len(expected) // beats} expected", kind="records")
-    for number in range(min(len(received), len(expected)) // beats):
-        got = received[number * beats:(number + 1) * beats]
-        want = expected[number * beats:(number + 1) * beats]
-        wrong = [beat for beat in range(beats) if got[beat] != want[beat]]
-        tally.check(not wrong, f"record {number} equal" if not wrong else f"record {number} differs in beats {wrong}",
-                    kind="records")
+    compare_beats(tally, expected, received, kind="records")
     entries = [usbl_solve.unpack(received[n * beats:(n + 1) * beats]) for n in range(len(received) // beats)]
 
     print("status", flush=True)
