@@ -320,6 +320,23 @@ def drain_cycles(definition, frames):
     return cycles + frames * max(0, per_frame - WATCHDOG_FRAME_CYCLES)
 
 
+def write_settings(path, definition, frames, records, seed, drain, cuts=()):
+    # Write the testbench settings of a case, with its sink stalls and the beats taken before each cut
+    settings = [
+        ("frames", frames),
+        ("records", records),
+        ("pacing", definition.get("pacing", "fast")),
+        ("drain_cycles", drain),
+        ("sink_ready_pct", int(definition.get("sink_ready_pct", 100))),
+        ("seed", seed),
+    ]
+    for start, length in definition.get("sink_stall", []):
+        settings.append(("sink_stall", f"{int(start)} {int(length)}"))
+    for cut in cuts:
+        settings.append(("reset_cut", cut["taken"]))
+    path.write_text("".join(f"{key} {value}\n" for key, value in settings))
+
+
 def build(name, out_dir):
     definition = load_definition(name)
 
@@ -374,15 +391,7 @@ def build(name, out_dir):
     (out / "apb.txt").write_text("\n".join(lines) + "\n")
     record.write_beats(out / "expected.hex", beats)
     trace.write_jobs(out / "jobs.json", [(job, bank) for job in jobs])
-    settings = {
-        "frames": frames,
-        "records": len(records),
-        "pacing": definition.get("pacing", "fast"),
-        "drain_cycles": drain_cycles(definition, frames),
-        "sink_ready_pct": int(definition.get("sink_ready_pct", 100)),
-        "seed": scene.seed,
-    }
-    (out / "case.txt").write_text("".join(f"{key} {value}\n" for key, value in settings.items()))
+    write_settings(out / "case.txt", definition, frames, len(records), scene.seed, drain_cycles(definition, frames))
 
     truth = scene.truth()
     (out / "truth.json").write_text(json.dumps({"pings": truth}, indent=1))
@@ -428,19 +437,24 @@ def build(name, out_dir):
     return 0
 
 
-def main(argv=None):
-    parser = argparse.ArgumentParser(description="Build a top-level case folder from its definition.")
+def case_main(argv, description, build_case, names):
+    # Build one case folder, or list the case names, from the command line
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("--case", help="case name, a file in dv/tests/cases without .json")
     parser.add_argument("--out", help="output folder")
     parser.add_argument("--list", action="store_true", help="print the case names")
     args = parser.parse_args(argv)
     if args.list:
-        for name in case_names():
+        for name in names():
             print(name)
         return 0
     if not args.case or not args.out:
         parser.error("--case and --out are required")
-    return build(args.case, args.out)
+    return build_case(args.case, args.out)
+
+
+def main(argv=None):
+    return case_main(argv, "Build a top-level case folder from its definition.", build, case_names)
 
 
 if __name__ == "__main__":

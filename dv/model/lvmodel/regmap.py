@@ -350,15 +350,8 @@ def build(name, definition, out_dir):
     cases.write_frames(out / "frames.hex", indices, samples)
     (out / "apb.txt").write_text("\n".join(lines) + "\n")
     record.write_beats(out / "expected.hex", [])
-    settings = {
-        "frames": frames,
-        "records": 0,
-        "pacing": "fast",
-        "drain_cycles": 0,
-        "sink_ready_pct": 100,
-        "seed": int(definition.get("seed", 1)),
-    }
-    (out / "case.txt").write_text("".join(f"{key} {value}\n" for key, value in settings.items()))
+    # Give the register map case the default pacing and sink, whatever its definition holds
+    cases.write_settings(out / "case.txt", {}, frames, 0, int(definition.get("seed", 1)), 0)
     (out / "truth.json").write_text(json.dumps({"pings": []}))
     model = {
         "case": name,

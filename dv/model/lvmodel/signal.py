@@ -43,29 +43,28 @@ def kasami_small_set():
     return codes
 
 
-def gold_set(count=8):
-    # Gold codes of degree 9 (Gold, 1967): the m-sequence u from the primitive x^9 + x^4 + 1
-    # and its decimation v by 2^1 + 1 form a preferred pair because 9 is odd.
-    u = lfsr_sequence([0, 4], 9, 511)
-    v = u[(3 * np.arange(511)) % 511]
+def gold_codes(taps, degree, count):
+    # Take an m-sequence u, its decimation v by 3, and u xor every shift of v
+    length = (1 << degree) - 1
+    u = lfsr_sequence(taps, degree, length)
+    v = u[(3 * np.arange(length)) % length]
     codes = [u, v]
     shift = 0
     while len(codes) < count:
         codes.append(u ^ np.roll(v, -shift))
         shift += 1
     return codes
+
+
+def gold_set(count=8):
+    # Gold codes of degree 9 (Gold, 1967): the m-sequence u from the primitive x^9 + x^4 + 1
+    # and its decimation v by 2^1 + 1 form a preferred pair because 9 is odd.
+    return gold_codes([0, 4], 9, count)
 
 
 def gold127_set(count=8):
     # Gold codes of degree 7: the m-sequence from the primitive x^7 + x^3 + 1 and its decimation by 3
-    u = lfsr_sequence([0, 3], 7, 127)
-    v = u[(3 * np.arange(127)) % 127]
-    codes = [u, v]
-    shift = 0
-    while len(codes) < count:
-        codes.append(u ^ np.roll(v, -shift))
-        shift += 1
-    return codes
+    return gold_codes([0, 3], 7, count)
 
 
 # Decimations of one m-sequence of degree 8, one from each cyclotomic coset, so each is an m-sequence of

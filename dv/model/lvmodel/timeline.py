@@ -123,19 +123,25 @@ class Timeline:
             rising = False
         return accepted, epochs, starts, enables, stopped
 
+    def make_front_end(self, indices, samples, config, positions, starts):
+        return TimelineFrontEnd(indices, samples, config, positions, starts)
+
+    def make_association(self, config, first_bank):
+        return TimelineAssociation(config, first_bank, self)
+
     def run_segment(self, segment, indices, samples, first_bank):
         accepted, epochs, starts, enables, stopped = self.schedule(segment)
         segment.stopped = stopped
         config = copy.copy(self.config)
         sub_indices = [indices[p] for p in accepted]
         sub_samples = samples[accepted] if accepted else np.zeros((0, config.channels), dtype=np.int64)
-        front = TimelineFrontEnd(sub_indices, sub_samples, config, accepted, starts)
+        front = self.make_front_end(sub_indices, sub_samples, config, accepted, starts)
         messages = front.timeline_messages(epochs, enables)
         segment.front = front
         segment.messages = messages
 
         # Associate with the changes placed between frames
-        association = TimelineAssociation(config, first_bank, self)
+        association = self.make_association(config, first_bank)
         changes = []
         for event in sorted(segment.events, key=lambda e: e["frame"]):
             if any(key in event for key in ("run", "code_en", "commit")):
@@ -321,6 +327,10 @@ class TimelineAssociation(assoc.Association):
                                               "so its bank may or may not be free")
         return False
 
+    def commit_bank(self, number, commit):
+        geom, speed, aperture = quantized_geometry(commit)
+        return assoc.Bank(number, geom, aperture, speed)
+
     def apply(self, event):
         position = event["frame"]
         if "run" in event:
@@ -338,8 +348,7 @@ class TimelineAssociation(assoc.Association):
         elif "commit" in event:
             target = 1 - self.bank.number
             event["_pending"] = self.bank_in_use(target, position)
-            geom, speed, aperture = quantized_geometry(event["commit"])
-            bank = assoc.Bank(target, geom, aperture, speed)
+            bank = self.commit_bank(target, event["commit"])
             event["_bank"] = bank
             if any(window.bank.number == target for window in self.windows.values()):
                 bank.event = event
@@ -506,6 +515,23 @@ def cut_beats(reset):
     return beats
 
 
+def cut_records(segments, resets, all_records):
+    # Keep only the beats that the sink takes of a record cut by a reset, giving each cut with its reset frame
+    cuts = []
+    offered = 0
+    taken = 0
+    for segment in segments:
+        offered += len(segment.records)
+        taken += len(segment.records) * record.BEATS
+        if segment.number + 1 < len(segments):
+            beats = cut_beats(resets[segment.number])
+            if beats:
+                all_records[segment.number][-1] = all_records[segment.number][-1][:beats]
+                taken += beats - record.BEATS
+                cuts.append(({"record": offered - 1, "beats": beats, "taken": taken}, segment.end))
+    return cuts
+
+
 def commit_checks(timeline):
     # For each commit that waited for a window, the job that freed its bank and the first record that used it
     if len(timeline.segments) != 1:
@@ -593,20 +619,11 @@ def build(name, definition, out):
 
     # Keep only the beats that the sink takes of a record cut by a reset
     cuts = []
-    offered = 0
-    taken = 0
-    for segment in timeline.segments:
-        offered += len(segment.records)
-        taken += len(segment.records) * record.BEATS
-        if segment.number + 1 < len(timeline.segments):
-            beats = cut_beats(timeline.resets[segment.number])
-            if beats:
-                all_records[segment.number][-1] = all_records[segment.number][-1][:beats]
-                del record_banks[offered - 1 - len(cuts)]
-                taken += beats - record.BEATS
-                cuts.append({"record": offered - 1, "beats": beats, "taken": taken})
-                print(f"  record {offered - 1} cut by the reset at frame {segment.end} after {beats} beats, "
-                      f"{taken} beats in all", flush=True)
+    for cut, frame in cut_records(timeline.segments, timeline.resets, all_records):
+        del record_banks[cut["record"] - len(cuts)]
+        cuts.append(cut)
+        print(f"  record {cut['record']} cut by the reset at frame {frame} after {cut['beats']} beats, "
+              f"{cut['taken']} beats in all", flush=True)
 
     for text in timeline.problems:
         print(f"case problem: {text}", flush=True)
@@ -623,19 +640,8 @@ def build(name, definition, out):
     whole = [entry for entry in beats if len(entry) == record.BEATS]
     trace.write_jobs(out / "jobs.json", [(job, job["geometry"]) for segment in timeline.segments
                                          for job in segment.jobs])
-    settings = [
-        ("frames", frames),
-        ("records", len(whole)),
-        ("pacing", definition.get("pacing", "fast")),
-        ("drain_cycles", int(definition.get("drain_cycles", cases.DRAIN_CYCLES))),
-        ("sink_ready_pct", int(definition.get("sink_ready_pct", 100))),
-        ("seed", scene.seed),
-    ]
-    for start, length in definition.get("sink_stall", []):
-        settings.append(("sink_stall", f"{int(start)} {int(length)}"))
-    for cut in cuts:
-        settings.append(("reset_cut", cut["taken"]))
-    (out / "case.txt").write_text("".join(f"{key} {value}\n" for key, value in settings))
+    cases.write_settings(out / "case.txt", definition, frames, len(whole), scene.seed,
+                         int(definition.get("drain_cycles", cases.DRAIN_CYCLES)), cuts)
 
     truth = scene.truth()
     (out / "truth.json").write_text(json.dumps({"pings": truth}, indent=1))

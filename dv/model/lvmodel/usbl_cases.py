@@ -1,13 +1,12 @@
 # Levee-USBL case builder
 
-import argparse
 import json
 import math
 import pathlib
 import struct
 import sys
 
-from . import cases, timeline, usbl_front, usbl_solve
+from . import cases, record, timeline, usbl_front, usbl_solve
 
 REPO = pathlib.Path(__file__).resolve().parents[3]
 CASES = REPO / "dv" / "tests" / "cases"
@@ -38,11 +37,7 @@ def case_names():
     return sorted(path.stem for path in CASES.glob(f"{PREFIX}*.json"))
 
 
-def load_definition(name):
-    path = CASES / f"{name}.json"
-    if not path.exists():
-        raise FileNotFoundError(f"no case definition {path.name}")
-    return json.loads(path.read_text())
+load_definition = cases.load_definition
 
 
 def float_bits(value):
@@ -232,43 +227,20 @@ def build(name, out_dir):
 
     # Keep only the beats that the sink takes of a record cut by a reset
     cuts = []
-    offered = 0
-    taken = 0
-    for segment in line.segments:
-        offered += len(segment.records)
-        taken += len(segment.records) * usbl_solve.BEATS
-        if segment.number + 1 < len(line.segments):
-            beats = timeline.cut_beats(line.resets[segment.number])
-            if beats:
-                all_records[segment.number][-1] = all_records[segment.number][-1][:beats]
-                taken += beats - usbl_solve.BEATS
-                cuts.append({"record": offered - 1, "beats": beats, "taken": taken})
-                print(f"  record {offered - 1} cut by the reset at frame {segment.end} after {beats} beats", flush=True)
+    for cut, frame in timeline.cut_records(line.segments, line.resets, all_records):
+        cuts.append(cut)
+        print(f"  record {cut['record']} cut by the reset at frame {frame} after {cut['beats']} beats", flush=True)
 
     cases.write_frames(out / "frames.hex", result["indices"], result["samples"])
     lines = apb_script(line, config, scene, definition, frames)
     (out / "apb.txt").write_text("\n".join(lines) + "\n")
     beats = [entry for group in all_records for entry in group]
-    with open(out / "expected.hex", "w") as handle:
-        for record_beats in beats:
-            for beat in record_beats:
-                handle.write(f"{beat:016x}\n")
+    record.write_beats(out / "expected.hex", beats)
     (out / "jobs.json").write_text(json.dumps(jobs_out))
     whole = [entry for entry in beats if len(entry) == usbl_solve.BEATS]
 
-    settings = [
-        ("frames", frames),
-        ("records", len(whole)),
-        ("pacing", definition.get("pacing", "fast")),
-        ("drain_cycles", cases.drain_cycles(definition, frames)),
-        ("sink_ready_pct", int(definition.get("sink_ready_pct", 100))),
-        ("seed", scene.seed),
-    ]
-    for start, length in definition.get("sink_stall", []):
-        settings.append(("sink_stall", f"{int(start)} {int(length)}"))
-    for cut in cuts:
-        settings.append(("reset_cut", cut["taken"]))
-    (out / "case.txt").write_text("".join(f"{key} {value}\n" for key, value in settings))
+    cases.write_settings(out / "case.txt", definition, frames, len(whole), scene.seed,
+                         cases.drain_cycles(definition, frames), cuts)
 
     truth = scene.truth()
     (out / "truth.json").write_text(json.dumps({"pings": truth}, indent=1))
@@ -318,18 +290,7 @@ def figures(model, pings, entries):
 
 
 def main(argv=None):
-    parser = argparse.ArgumentParser(description="Build a Levee-USBL case folder from its definition.")
-    parser.add_argument("--case", help="case name, a file in dv/tests/cases without .json")
-    parser.add_argument("--out", help="output folder")
-    parser.add_argument("--list", action="store_true", help="print the case names")
-    args = parser.parse_args(argv)
-    if args.list:
-        for name in case_names():
-            print(name)
-        return 0
-    if not args.case or not args.out:
-        parser.error("--case and --out are required")
-    return build(args.case, args.out)
+    return cases.case_main(argv, "Build a Levee-USBL case folder from its definition.", build, case_names)
 
 
 if __name__ == "__main__":

@@ -152,57 +152,16 @@ class PhaseAssociation(timeline.TimelineAssociation):
     phase_build = True
     min_arrivals = MIN_ARRIVALS
 
-    def apply(self, event):
-        if "commit" not in event:
-            super().apply(event)
-            return
-
-        # Fill the bank that is not current, or wait while an open window holds it
-        position = event["frame"]
-        target = 1 - self.bank.number
-        event["_pending"] = self.bank_in_use(target, position)
-        bank = UsblBank(target, bank_registers(event["commit"]))
-        event["_bank"] = bank
-        if any(window.bank.number == target for window in self.windows.values()):
-            bank.event = event
-            self.waiting = bank
-            self.freed_at = None
-        else:
-            self.bank = bank
+    def commit_bank(self, number, commit):
+        return UsblBank(number, bank_registers(commit))
 
 
 class PhaseTimeline(timeline.Timeline):
-    def run_segment(self, segment, indices, samples, first_bank):
-        accepted, epochs, starts, enables, stopped = self.schedule(segment)
-        segment.stopped = stopped
-        config = copy.copy(self.config)
-        sub_indices = [indices[p] for p in accepted]
-        sub_samples = samples[accepted] if accepted else np.zeros((0, config.channels), dtype=np.int64)
-        front = PhaseFrontEnd(sub_indices, sub_samples, config, accepted, starts)
-        messages = front.timeline_messages(epochs, enables)
-        segment.front = front
-        segment.messages = messages
+    def make_front_end(self, indices, samples, config, positions, starts):
+        return PhaseFrontEnd(indices, samples, config, positions, starts)
 
-        # Associate with the changes placed between frames
-        association = PhaseAssociation(config, first_bank, self)
-        association.run = True
-        association.config.epoch = 1
-        pending = sorted(((event["frame"], event) for event in segment.events
-                          if any(key in event for key in ("run", "code_en", "commit"))), key=lambda item: item[0])
-        for message in messages:
-            while pending and message["position"] >= pending[0][0] - timeline.IN_FLIGHT:
-                association.apply(pending.pop(0)[1])
-            if message["kind"] == "arrival":
-                association.on_arrival(message)
-            else:
-                association.on_marker(message)
-        while pending:
-            association.apply(pending.pop(0)[1])
-        segment.association = association
-        segment.jobs = association.jobs
-        segment.open_at_end = len(association.windows)
-        self.check_unsure(segment, association)
-        return association
+    def make_association(self, config, first_bank):
+        return PhaseAssociation(config, first_bank, self)
 
 
 def unwrap_job(job, config):
