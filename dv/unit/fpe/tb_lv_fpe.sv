@@ -556,10 +556,14 @@ module tb_lv_fpe;
   task automatic latency_test();
     logic [31:0] loads[4];
     int targets[4];
+    logic [31:0] read_values[6];
+    int reads[6];
     fpe_main_t word;
     fpe_long_t long_word;
     loads   = '{OLD_A, OLD_B, OLD_REG, OLD_QUOTIENT};
     targets = '{10, 11, 12, 17};
+    read_values = '{OLD_B, OLD_A, OLD_REG, NEW_REG, OLD_QUOTIENT, TWO};
+    reads = '{13, 14, 15, 16, 18, 19};
     $display("timing test: results and predicates at exactly their latency");
 
     for (int index = 0; index < 5; index++) begin
@@ -620,24 +624,12 @@ module tb_lv_fpe;
       step_cycle();
     end
 
-    idle_inputs();
-    expect_read(FPE_ADDR_W'(13), OLD_B, 13, CLASS_LATENCY);
-    step_cycle();
-    idle_inputs();
-    expect_read(FPE_ADDR_W'(14), OLD_A, 14, CLASS_LATENCY);
-    step_cycle();
-    idle_inputs();
-    expect_read(FPE_ADDR_W'(15), OLD_REG, 15, CLASS_LATENCY);
-    step_cycle();
-    idle_inputs();
-    expect_read(FPE_ADDR_W'(16), NEW_REG, 16, CLASS_LATENCY);
-    step_cycle();
-    idle_inputs();
-    expect_read(FPE_ADDR_W'(18), OLD_QUOTIENT, 18, CLASS_LATENCY);
-    step_cycle();
-    idle_inputs();
-    expect_read(FPE_ADDR_W'(19), TWO, 19, CLASS_LATENCY);
-    step_cycle();
+    // Read each reader's register back, one a cycle
+    foreach (reads[index]) begin
+      idle_inputs();
+      expect_read(FPE_ADDR_W'(reads[index]), read_values[index], reads[index], CLASS_LATENCY);
+      step_cycle();
+    end
     idle_inputs();
     step_cycle();
   endtask
