@@ -230,7 +230,8 @@ unit-solver-program:
 SOLVE_SOURCES := rtl/lv_pkg.sv rtl/if/lv_geom_if.sv rtl/if/lv_stream_if.sv rtl/if/lv_fpe_if.sv \
 	+incdir+rtl $(addprefix rtl/,$(shell cat rtl/lv_fpe.f)) rtl/lv_fpe_seq.sv rtl/lv_solve.sv \
 	dv/checkers/lv_fpe_checker.sv dv/checkers/lv_solve_checker.sv dv/checkers/lv_prop_latency.sv \
-	dv/checkers/lv_fpe_bind.sv dv/checkers/lv_solve_bind.sv dv/unit/solve/lv_solve_tb.sv
+	dv/checkers/lv_fpe_bind.sv dv/checkers/lv_solve_bind.sv +incdir+dv/unit/solve \
+	dv/unit/solve/lv_solve_tb.sv
 
 .PHONY: unit-solve solver-check
 unit-solve:
@@ -304,8 +305,7 @@ CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
 	asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
 	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 NETLIST_SOURCES = rtl/lv_pkg.sv $(MACRO_MODELS) $(CELL_MODELS) $(NETLIST_GATES) syn/netlist/lv_top.sv
-NETLIST_TB_FILES = $(filter-out dv/tb/lv_tb_monitor.sv dv/tb/lv_tb_trace.sv dv/tb/lv_tb_queue.sv,$(TB_FILES)) \
-	syn/netlist/lv_tb_monitor.sv
+NETLIST_TB_FILES = +define+LV_TB_NETLIST $(filter-out dv/tb/lv_tb_trace.sv dv/tb/lv_tb_queue.sv,$(TB_FILES))
 NETLIST_CASE ?= netlist_ping
 
 .PHONY: netlist-test netlist-reset
@@ -390,7 +390,8 @@ DIR_SOURCES := rtl/lv_pkg.sv rtl/lv_usbl_pkg.sv rtl/if/lv_cfg_if.sv rtl/if/lv_us
 	rtl/if/lv_geom_if.sv rtl/if/lv_stream_if.sv rtl/if/lv_fpe_if.sv \
 	+incdir+rtl $(addprefix rtl/,$(shell cat rtl/lv_fpe.f)) rtl/lv_fpe_seq.sv rtl/lv_usbl_dir.sv \
 	dv/checkers/lv_fpe_checker.sv dv/checkers/lv_usbl_dir_checker.sv \
-	dv/checkers/lv_fpe_bind.sv dv/checkers/lv_usbl_dir_bind.sv dv/unit/dir/lv_usbl_dir_tb.sv
+	dv/checkers/lv_fpe_bind.sv dv/checkers/lv_usbl_dir_bind.sv +incdir+dv/unit/solve \
+	dv/unit/dir/lv_usbl_dir_tb.sv
 
 .PHONY: unit-dir unit-dir-program
 unit-dir:
