@@ -28,6 +28,15 @@ module lv_window_proof
   localparam int unsigned CODE_IDX_W = (N_CODES > 1) ? $clog2(N_CODES) : 1;
   localparam int unsigned CH_IDX_W = (N_CH > 1) ? $clog2(N_CH) : 1;
 
+  // Detector build
+`ifdef WINDOW_PHASE
+  localparam bit PHASE = 1'b1;
+  typedef det_phase_msg_t msg_t;
+`else
+  localparam bit PHASE = 1'b0;
+  typedef det_msg_t msg_t;
+`endif
+
   // Start from reset
   logic first_cycle = 1'b1;
 
@@ -67,7 +76,7 @@ module lv_window_proof
   );
 
   lv_stream_if #(
-      .payload_t(det_msg_t)
+      .payload_t(msg_t)
   ) msgs (
       .clk  (clk),
       .rst_n(rst_n)
@@ -89,7 +98,9 @@ module lv_window_proof
 
   lv_detect #(
       .N_CH(N_CH),
-      .N_CODES(N_CODES)
+      .N_CODES(N_CODES),
+      .PHASE(PHASE),
+      .msg_type(msg_t)
   ) u_detect (
       .clk  (clk),
       .rst_n(rst_n),
@@ -210,7 +221,7 @@ module lv_window_proof
   logic [3:0] holds;
   logic [3:0] live;
 
-  assign stored = u_detect.u_state_ram.g_flops.mem[watch_det];
+  assign stored = u_detect.u_state_ram.g_flops.mem[watch_det][$bits(det_state_t)-1:0];
   assign stored_open = u_detect.det_valid[watch_det] && stored.mode == MODE_WINDOW;
   assign phase = u_detect.phase;
   assign holds = {
