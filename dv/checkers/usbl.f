@@ -29,3 +29,8 @@ dv/checkers/usbl/lv_usbl_regs_checker.sv
 dv/checkers/usbl/lv_usbl_regs_bind.sv
 dv/checkers/usbl/lv_usbl_top_checker.sv
 dv/checkers/usbl/lv_usbl_top_bind.sv
+dv/checkers/lv_prop_latency.sv
+dv/checkers/lv_prop_direction.sv
+dv/checkers/lv_prop_unwrap.sv
+dv/checkers/lv_prop_record.sv
+dv/checkers/usbl/lv_usbl_prop_bind.sv
