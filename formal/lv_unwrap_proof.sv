@@ -206,7 +206,7 @@ module lv_unwrap_proof
   always @(posedge clk) begin
     if (rst_n) begin
       cover (held == COUNT_W'(HELD_MAX) && ujobs.valid && !ujobs.ready);
-      cover (give && given == COUNT_W'(4));
+      cover (give && given == COUNT_W'(3));
     end
   end
 

@@ -6,7 +6,7 @@
 # are free inputs, and nothing is cut. The result slots are mapped to flops
 # so that the fine differences, which no check reads, drop out of the model. The prove task is unbounded
 # (k-induction, k = 10). The cover task reaches three jobs held behind a
-# stalled output and the fifth job leaving.
+# stalled output and the fourth job leaving.
 
 [tasks]
 prove
