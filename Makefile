@@ -110,24 +110,51 @@ mutants:
 mutants-prove:
 	$(PYTHON) scripts/mutants.py prove --sizes proof
 
-# Formal proofs at the proof parameters
+# Formal proofs at the proof parameters, up to JOBS tasks at a time
+# Each prove task runs its base case and its induction side by side. The
+# longest tasks are listed first, so that they start first.
 SBY ?= sby
-FORMAL_TASKS := order:ingest order:ddc order:corr order:cover window:prove \
-	latency:prove latency:cover queue:prove queue:cover
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_JOBS ?= $(JOBS)
+FORMAL_TIMEOUT ?= 900
+FORMAL_TASKS := order:corr record:release record:prove queue:prove order:cover unwrap:prove \
+	record:cover queue:cover window:phase window:prove direction:cover unwrap:cover order:ddc \
+	order:ingest latency:prove latency:cover direction:prove
+FORMAL_RUNS := $(subst :,.,$(FORMAL_TASKS))
 
 .PHONY: formal
 formal:
-	@mkdir -p $(BUILD)/formal
-	@for item in $(FORMAL_TASKS); do \
-		proof=$${item%%:*}; task=$${item##*:}; \
-		log=$(BUILD)/formal/$${proof}_$$task.log; \
-		echo "formal: $$proof $$task"; \
-		if ! $(SBY) -f formal/$$proof.sby -d $(BUILD)/formal/$${proof}_$$task $$task > $$log 2>&1; then \
-			tail -5 $$log; echo "formal: $$proof $$task did not pass"; exit 1; \
-		fi; \
-		grep -h "DONE" $$log | tail -1; \
-	done
+	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(FORMAL_DIR)/*.status
+	@echo "formal: $(words $(FORMAL_TASKS)) tasks, up to $(FORMAL_JOBS) at a time"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_RUNS)); \
+	failed=0; \
+	for run in $(FORMAL_RUNS); do \
+		status=$$(cat $(FORMAL_DIR)/$$run.status 2>/dev/null || echo "NOT RUN"); \
+		printf 'formal: %-18s %s\n' $$run "$$status"; \
+		case "$$status" in PASS*) ;; *) failed=$$((failed + 1)) ;; esac; \
+	done; \
+	echo "formal: wall time $$(( $$(date +%s) - start )) s"; \
+	if [ $$failed -ne 0 ]; then echo "formal: $$failed tasks did not pass"; exit 1; fi
 	@echo "formal: passed"
+
+# One task. Only a DONE (PASS) line of SymbiYosys passes; a time-out, a
+# failure, an undecided proof or a tool error writes its reason instead.
+formal-task-%:
+	@proof=$(word 1,$(subst ., ,$*)); task=$(word 2,$(subst ., ,$*)); \
+	log=$(FORMAL_DIR)/$*.log; \
+	echo "formal: $$proof $$task started"; \
+	start=$$(date +%s); \
+	timeout -k 30 $(FORMAL_TIMEOUT) $(SBY) -f formal/$$proof.sby -d $(FORMAL_DIR)/$${proof}_$$task $$task \
+		> $$log 2>&1; rc=$$?; \
+	took=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then status="TIMEOUT after $$took s"; \
+	elif [ $$rc -eq 0 ] && grep -q "DONE (PASS" $$log; then status="PASS in $$took s"; \
+	else status="FAIL ($$(grep -ho 'DONE ([A-Z]*' $$log | tail -1 | cut -c7-), rc $$rc) after $$took s"; fi; \
+	echo "$$status" > $(FORMAL_DIR)/$*.status; \
+	echo "formal: $$proof $$task $$status, log in $$log"; \
+	case "$$status" in PASS*) ;; *) tail -5 $$log; exit 1 ;; esac
 
 # Cases too long for every run
 test-long:
