@@ -33,3 +33,8 @@ NETLIST_RESET_CMD = $(SIM4_TOOL) sim -nospecify --top lv_reset_tb --seed 1 --bui
 	$(NETLIST_SOURCES) syn/netlist/lv_reset_tb.sv
 NETLIST_TEST_CMD = $(SIM4_TOOL) sim -nospecify --top lv_tb --seed 1 --build-threads $(JOBS) \
 	$(NETLIST_SOURCES) $(NETLIST_TB_FILES) +case=$(NETLIST_DIR)/cases/$(NETLIST_CASE)
+
+# Levee-USBL properties on the small testbench in the four-state simulator,
+# called with the seed
+PROP_SIM_CMD = $(SIM4_TOOL) sim -f formal/lv_usbl_prop_tb.f --top lv_usbl_prop_tb --seed $(1) \
+	--build-threads $(JOBS) +seed=$(1) +cycles=$(PROP_SIM_CYCLES)
