@@ -156,6 +156,23 @@ formal-task-%:
 	echo "formal: $$proof $$task $$status, log in $$log"; \
 	case "$$status" in PASS*) ;; *) tail -5 $$log; exit 1 ;; esac
 
+# Levee-USBL properties in the four-state simulator at the proof parameters
+PROP_SIM_SEEDS ?= 1 7
+PROP_SIM_CYCLES ?= 80000
+
+.PHONY: prop-sim
+prop-sim:
+	@mkdir -p $(BUILD)/prop_sim
+	@for seed in $(PROP_SIM_SEEDS); do \
+		log=$(BUILD)/prop_sim/seed_$$seed.log; \
+		echo "prop-sim: seed $$seed, $(PROP_SIM_CYCLES) cycles"; \
+		if ! $(call PROP_SIM_CMD,$$seed) > $$log 2>&1; then \
+			grep -m 20 "ERROR\|rror" $$log; tail -5 $$log; echo "prop-sim: seed $$seed failed"; exit 1; \
+		fi; \
+		grep "prop-tb:" $$log | tail -6; \
+	done
+	@echo "prop-sim: passed"
+
 # Cases too long for every run
 test-long:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --long --build $(BUILD)
