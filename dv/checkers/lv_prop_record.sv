@@ -131,6 +131,10 @@ module lv_prop_record
   cover property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && head_first && cycle == release_at[head]);
 
+  c_record_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      held == (SLOT_W + 1)'(FIX_DEPTH) && fixes_valid && !m_axis_tready);
+
   c_record_late :
   cover property (@(posedge clk) disable iff (!rst_n) fix_accept && fixes_data.status[UST_LATE]);
 

@@ -1,0 +1,438 @@
+// Direction record queue proof
+
+// The release task takes the queue facts that the prove task proves as given
+`ifdef RECORD_RELEASE
+`define QUEUE_FACT assume
+`else
+`define QUEUE_FACT assert
+`endif
+
+module lv_record_proof
+  import lv_pkg::*;
+  import lv_usbl_pkg::*;
+#(
+    parameter int unsigned N_CH = 2,
+    parameter int unsigned N_CODES = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [          31:0] pwdata,
+    input logic [           3:0] pstrb,
+    input logic [           2:0] pprot,
+
+    input logic m_axis_tready,
+    input logic [BANKS-1:0] solve_busy,
+    input logic [BANKS-1:0] unwrap_busy,
+
+    input logic      offer,
+    input usbl_fix_t offer_data
+);
+
+  localparam int unsigned COUNT_W = SEQ_W;
+  localparam int unsigned BEAT_W = $clog2(FIX_BEATS);
+  localparam int unsigned SLOT_W = $clog2(FIX_DEPTH);
+  localparam int unsigned PTR_W = SLOT_W + 1;
+  localparam int unsigned POS_W = PTR_W + BEAT_W;
+  localparam int unsigned PREFETCH = 4;
+  localparam int unsigned BUFFER_W = $clog2(PREFETCH);
+  localparam int unsigned WRITE_CYCLES = FIX_BEATS - 1;
+  localparam int unsigned SINCE_W = $clog2(FIX_BEATS + 1);
+
+  // Least lead of an on-time record over its release cycle when it is taken
+  localparam int unsigned LEAD_MIN = 12;
+  // Widest spread of release cycles, far inside the half range of the cycle count
+  localparam logic signed [CYCLE_W-1:0] SPREAD = CYCLE_W'(1) << 29;
+
+  typedef logic [FIX_BEATS-1:0][63:0] beats_t;
+  typedef logic signed [CYCLE_W-1:0] lag_t;
+
+  // Start from reset
+  logic first_cycle = 1'b1;
+
+  always_ff @(posedge clk) first_cycle <= 1'b0;
+
+  always_comb begin
+    if (first_cycle) assume (!rst_n);
+  end
+
+  // Register block
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic [63:0] m_axis_tdata;
+  logic m_axis_tvalid;
+  logic m_axis_tlast;
+  logic irq;
+
+  lv_cfg_if #(
+      .N_CH(N_CH),
+      .N_CODES(N_CODES)
+  ) cfg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  lv_geom_if #(
+      .N_CH(N_CH)
+  ) geom (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  lv_usbl_cfg_if #(
+      .N_CH(N_CH)
+  ) ucfg (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  lv_stream_if #(
+      .payload_t(usbl_fix_t)
+  ) fixes (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign cfg.ev_frame = 1'b0;
+  assign cfg.ev_stopped = 1'b0;
+  assign cfg.ev_gap = 1'b0;
+  assign cfg.ev_stale = 1'b0;
+  assign cfg.ev_wrap = 1'b0;
+  assign cfg.ev_arr_dropped = 1'b0;
+  assign cfg.ev_duplicate = 1'b0;
+  assign geom.assoc_busy = '0;
+  assign geom.solve_busy = solve_busy;
+  assign ucfg.unwrap_busy = unwrap_busy;
+
+  lv_usbl_regs #(
+      .N_CH(N_CH),
+      .N_CODES(N_CODES)
+  ) u_regs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tlast(m_axis_tlast),
+      .irq(irq),
+      .cfg(cfg),
+      .geom(geom),
+      .ucfg(ucfg),
+      .fixes(fixes)
+  );
+
+  // Stand in for the unwrap and the direction solve
+  // A record is held with its contents until the queue takes it, and carries
+  // LATE when the queue refused its first offer, as the direction solve does.
+  logic held;
+  logic refused;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= 1'b0;
+      refused <= 1'b0;
+    end else begin
+      held <= fixes.valid && !fixes.ready;
+      if (fixes.valid && !held) refused <= !fixes.ready;
+    end
+  end
+
+  always_comb begin
+    fixes.data = offer_data;
+    fixes.data.status[UST_LATE] = held ? refused : !fixes.ready;
+  end
+
+  assign fixes.valid = offer;
+
+  usbl_fix_t last_offer;
+
+  always_ff @(posedge clk) last_offer <= offer_data;
+
+  always_comb begin
+    if (held) assume (offer && offer_data == last_offer);
+  end
+
+  // Record layout on m_axis
+  function automatic beats_t record_beats(input usbl_fix_t fix, input logic [SEQ_W-1:0] seq);
+    beats_t beats;
+    beats[0] = {seq, fix.mask, fix.planar, fix.ref_ch, fix.bank, fix.code, fix.count, fix.status};
+    beats[1] = 64'(fix.t_ref);
+    beats[2] = {fix.uy, fix.ux};
+    beats[3] = {fix.rho, fix.uz};
+    for (int pair = 0; pair < MAX_CH / 2; pair++) begin
+      beats[4+pair] = {fix.fine[2*pair+1], fix.fine[2*pair]};
+    end
+    return beats;
+  endfunction
+
+  // Pick one record and one of its beats
+  logic [COUNT_W-1:0] watch_record;
+  logic [ BEAT_W-1:0] watch_beat;
+
+  always_ff @(posedge clk) begin
+    watch_record <= watch_record;
+    watch_beat   <= watch_beat;
+  end
+
+  // Count records in and beats out
+  cycle_t cycle;
+  logic fix_accept;
+  logic beat_leaves;
+  logic [COUNT_W-1:0] accepted;
+  logic [COUNT_W+BEAT_W-1:0] beats_out;
+  logic [COUNT_W-1:0] out_record;
+  logic [BEAT_W-1:0] out_beat;
+  logic [COUNT_W-1:0] queued;
+  logic [SINCE_W-1:0] since_accept;
+  logic [63:0] watch_data;
+  beats_t incoming;
+
+  assign cycle = cfg.cycle;
+  assign fix_accept = fixes.valid && fixes.ready;
+  assign beat_leaves = m_axis_tvalid && m_axis_tready;
+  assign out_record = beats_out[COUNT_W+BEAT_W-1:BEAT_W];
+  assign out_beat = beats_out[BEAT_W-1:0];
+  assign queued = accepted - out_record;
+  assign incoming = record_beats(fixes.data, accepted);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted <= '0;
+      beats_out <= '0;
+      since_accept <= SINCE_W'(FIX_BEATS);
+    end else begin
+      if (fix_accept) accepted <= accepted + 1'b1;
+      if (beat_leaves) beats_out <= beats_out + 1'b1;
+      if (fix_accept) since_accept <= '0;
+      else if (since_accept != SINCE_W'(FIX_BEATS)) since_accept <= since_accept + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fix_accept && accepted == watch_record) watch_data <= incoming[watch_beat];
+  end
+
+  // Release cycles follow the close order
+  // Closes leave association in order, so release cycles never fall from one
+  // record to the next while records wait for release. Every record reaches
+  // the queue within 2**29 cycles of its release cycle, early or late.
+  cycle_t last_release;
+  logic any_release;
+  lag_t offer_lead;
+
+  assign offer_lead = lag_t'(fixes.data.release_cycle - cycle);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      any_release <= 1'b0;
+    end else if (fix_accept) begin
+      any_release <= 1'b1;
+      last_release <= fixes.data.release_cycle;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && fixes.valid) begin
+      assume (offer_lead <= SPREAD && offer_lead >= -SPREAD);
+      if (u_regs.u_queue.release_ptr != u_regs.u_queue.tail_ptr) begin
+        assume (lag_t'(fixes.data.release_cycle - last_release) >= 0);
+        assume (lag_t'(fixes.data.release_cycle - last_release) <= SPREAD);
+      end
+    end
+  end
+
+  // Follow the release of the watched record
+  // The due flag is kept once the release cycle has passed, so a record that
+  // waits on a stalled port for longer than the spread stays due.
+
+  cycle_t watch_release;
+  logic watch_on_time;
+  logic watch_passed;
+  logic watch_due;
+  logic watch_in;
+  logic watch_head;
+
+  assign watch_due = watch_passed || cycle == watch_release;
+
+  always_ff @(posedge clk) begin
+    if (fix_accept && accepted == watch_record) begin
+      watch_release <= fixes.data.release_cycle;
+      watch_on_time <= offer_lead >= lag_t'(LEAD_MIN);
+      watch_passed <= offer_lead <= 0;
+    end else begin
+      if (cycle == watch_release) watch_passed <= 1'b1;
+    end
+  end
+
+  assign watch_in = (watch_record - out_record) < queued;
+  assign watch_head = rst_n && watch_in && out_record == watch_record && out_beat == '0;
+
+  // Check every beat that leaves and the first beat of the watched record
+  logic watch_leaves;
+
+  assign watch_leaves = beat_leaves && out_record == watch_record && out_beat == watch_beat;
+
+  always @(posedge clk) begin
+    if (rst_n && beat_leaves) begin
+      `QUEUE_FACT (queued != '0);
+      `QUEUE_FACT (m_axis_tlast == (out_beat == BEAT_W'(FIX_BEATS - 1)));
+    end
+`ifndef RECORD_RELEASE
+    if (rst_n && watch_leaves) begin
+      assert (m_axis_tdata == watch_data);
+    end
+`else
+    if (watch_head && m_axis_tvalid) begin
+      assert (watch_due);
+    end
+    if (watch_head && watch_on_time && watch_due) begin
+      assert (m_axis_tvalid);
+    end
+`endif
+  end
+
+  // Refuse records only when full or while the last one is written
+  always @(posedge clk) begin
+    if (rst_n) begin
+      `QUEUE_FACT (queued <= COUNT_W'(FIX_DEPTH));
+      `QUEUE_FACT (fixes.ready || queued == COUNT_W'(FIX_DEPTH) || since_accept < SINCE_W'(WRITE_CYCLES));
+    end
+  end
+
+  // Queue state seen from the counters
+  // These invariants make the checks above provable by induction.
+  logic [PTR_W-1:0] tail_ptr;
+  logic [PTR_W-1:0] filled_ptr;
+  logic [PTR_W-1:0] read_ptr;
+  logic [PTR_W-1:0] release_ptr;
+  logic [PTR_W-1:0] head_ptr;
+  logic [BEAT_W-1:0] write_beat;
+  logic [BEAT_W-1:0] read_beat;
+  logic writing;
+  logic [1:0] read_valid;
+  logic [1:0] read_first;
+  logic [1:0] read_last;
+  logic [BUFFER_W-1:0] buffer_read;
+  logic [BUFFER_W-1:0] buffer_write;
+  logic [BUFFER_W:0] buffer_level;
+  logic [BUFFER_W:0] in_flight;
+  logic [POS_W-1:0] read_pos;
+  logic [POS_W-1:0] out_pos;
+  logic [POS_W-1:0] watch_pos;
+  logic [POS_W-1:0] watch_ahead;
+  logic [COUNT_W-1:0] watch_queued;
+  logic watch_waiting;
+  logic watch_staged;
+
+  assign tail_ptr = u_regs.u_queue.tail_ptr;
+  assign filled_ptr = u_regs.u_queue.filled_ptr;
+  assign read_ptr = u_regs.u_queue.read_ptr;
+  assign release_ptr = u_regs.u_queue.release_ptr;
+  assign head_ptr = u_regs.u_queue.head_ptr;
+  assign write_beat = u_regs.u_queue.write_beat;
+  assign read_beat = u_regs.u_queue.read_beat;
+  assign writing = u_regs.u_queue.writing;
+  assign read_valid = u_regs.u_queue.read_valid;
+  assign read_first = u_regs.u_queue.read_first;
+  assign read_last = u_regs.u_queue.read_last;
+  assign buffer_read = u_regs.u_queue.u_buffer.read_ptr;
+  assign buffer_write = u_regs.u_queue.u_buffer.write_ptr;
+  assign buffer_level = u_regs.u_queue.u_buffer.level;
+  assign in_flight = (BUFFER_W + 1)'(read_valid[0]) + (BUFFER_W + 1)'(read_valid[1]);
+  assign read_pos = {read_ptr, read_beat};
+  assign out_pos = beats_out[POS_W-1:0];
+  assign watch_pos = {watch_record[PTR_W-1:0], watch_beat};
+  assign watch_ahead = watch_pos - out_pos;
+  assign watch_queued = watch_record - out_record;
+  assign watch_waiting = watch_queued < queued && (watch_queued != '0 || watch_beat >= out_beat);
+  assign watch_staged = writing && watch_record[PTR_W-1:0] == filled_ptr
+      && watch_beat >= write_beat;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      `QUEUE_FACT (u_regs.u_queue.seq_number == accepted);
+      `QUEUE_FACT (tail_ptr == accepted[PTR_W-1:0]);
+      `QUEUE_FACT (head_ptr == out_record[PTR_W-1:0]);
+      `QUEUE_FACT (filled_ptr + PTR_W'(writing) == tail_ptr);
+      `QUEUE_FACT (writing || write_beat == '0);
+      `QUEUE_FACT (!writing || since_accept == SINCE_W'(write_beat));
+      `QUEUE_FACT (PTR_W'(release_ptr - head_ptr) <= PTR_W'(tail_ptr - head_ptr));
+      `QUEUE_FACT (out_beat == '0 || release_ptr != head_ptr);
+      `QUEUE_FACT (PTR_W'(read_ptr - head_ptr) <= PTR_W'(filled_ptr - head_ptr));
+      `QUEUE_FACT (PTR_W'(filled_ptr - head_ptr) <= PTR_W'(tail_ptr - head_ptr));
+      `QUEUE_FACT (read_ptr != filled_ptr || read_beat == '0);
+      `QUEUE_FACT (buffer_level + in_flight <= (BUFFER_W + 1)'(PREFETCH));
+      `QUEUE_FACT (buffer_write == buffer_read + BUFFER_W'(buffer_level));
+      `QUEUE_FACT (read_pos - out_pos == POS_W'(buffer_level + in_flight));
+    end
+  end
+
+  // Beat flags in the buffer and the read pipeline
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < PREFETCH; k++) begin
+        if (k < int'(buffer_level)) begin
+          `QUEUE_FACT (u_regs.u_queue.u_buffer.entries[buffer_read+BUFFER_W'(k)].first
+              == (BEAT_W'(out_pos + POS_W'(k)) == '0));
+          `QUEUE_FACT (u_regs.u_queue.u_buffer.entries[buffer_read+BUFFER_W'(k)].last
+              == (BEAT_W'(out_pos + POS_W'(k)) == BEAT_W'(FIX_BEATS - 1)));
+        end
+      end
+      if (read_valid[1]) begin
+        `QUEUE_FACT (read_first[1] == (BEAT_W'(out_pos + POS_W'(buffer_level)) == '0));
+        `QUEUE_FACT (read_last[1] == (BEAT_W'(out_pos + POS_W'(buffer_level)) == BEAT_W'(FIX_BEATS - 1)));
+      end
+      if (read_valid[0]) begin
+        `QUEUE_FACT (read_first[0] == (BEAT_W'(read_pos - 1'b1) == '0));
+        `QUEUE_FACT (read_last[0] == (BEAT_W'(read_pos - 1'b1) == BEAT_W'(FIX_BEATS - 1)));
+      end
+    end
+  end
+
+`ifndef RECORD_RELEASE
+  // The watched beat, wherever it waits
+  always @(posedge clk) begin
+    if (rst_n && watch_waiting) begin
+      if (watch_ahead < POS_W'(buffer_level)) begin
+        assert (u_regs.u_queue.u_buffer.entries[buffer_read+BUFFER_W'(watch_ahead)].data
+            == watch_data);
+      end else if (read_valid[1] && watch_ahead == POS_W'(buffer_level)) begin
+        assert (u_regs.u_queue.u_ram.rdata_q == watch_data);
+      end else if (read_valid[0] && watch_ahead == POS_W'(buffer_level + in_flight - 1'b1)) begin
+        assert (u_regs.u_queue.u_ram.g_file.u_macro.rdata_out == watch_data);
+      end else if (watch_staged) begin
+        assert (u_regs.u_queue.staged[watch_beat] == watch_data);
+      end else begin
+        assert (u_regs.u_queue.u_ram.g_file.u_macro.mem[{watch_record[SLOT_W-1:0], watch_beat}]
+            == watch_data);
+      end
+    end
+  end
+
+`endif
+
+  // Reach a stalled port with records waiting and a record held to its release
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cover (m_axis_tvalid && !m_axis_tready && queued == COUNT_W'(3) && fixes.valid);
+      cover (watch_head && watch_on_time && !m_axis_tvalid && buffer_level != '0);
+      cover (fix_accept && fixes.data.status[UST_LATE]);
+    end
+  end
+
+endmodule
