@@ -29,3 +29,4 @@ prep -top lv_queue_proof
 [files]
 rtl rtl
 formal/lv_queue_proof.sv formal/lv_queue_proof.sv
+formal/lv_queue_state.svh formal/lv_queue_state.svh

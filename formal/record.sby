@@ -48,3 +48,4 @@ release: opt_clean
 [files]
 rtl rtl
 formal/lv_record_proof.sv formal/lv_record_proof.sv
+formal/lv_queue_state.svh formal/lv_queue_state.svh
