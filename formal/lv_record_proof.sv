@@ -230,7 +230,8 @@ module lv_record_proof
   // Release cycles follow the close order
   // Closes leave association in order, so release cycles never fall from one
   // record to the next while records wait for release. Every record reaches
-  // the queue within 2**29 cycles of its release cycle, early or late.
+  // the queue within 2**29 cycles of its release cycle, early or late. The
+  // prove task leaves release cycles free.
   cycle_t last_release;
   logic any_release;
   lag_t offer_lead;
@@ -246,6 +247,7 @@ module lv_record_proof
     end
   end
 
+`ifdef RECORD_RELEASE
   always_comb begin
     if (rst_n && fixes.valid) begin
       assume (offer_lead <= SPREAD && offer_lead >= -SPREAD);
@@ -255,11 +257,11 @@ module lv_record_proof
       end
     end
   end
+`endif
 
   // Follow the release of the watched record
   // The due flag is kept once the release cycle has passed, so a record that
   // waits on a stalled port for longer than the spread stays due.
-
   cycle_t watch_release;
   logic watch_on_time;
   logic watch_passed;
