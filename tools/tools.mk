@@ -37,3 +37,8 @@ NETLIST_TEST_CMD = $(SIM4_TOOL) sim -nospecify --top lv_tb --seed 1 --build-thre
 # CORDIC unit bench in the four-state simulator
 CORDIC_SIM4_CMD = $(SIM4_TOOL) sim --top lv_cordic_tb --seed 1 --build-threads $(JOBS) \
 	$(CORDIC_SOURCES) +vectors=$(CORDIC_SIM4_DIR)/vectors.txt
+
+# Levee-USBL properties on the small testbench in the four-state simulator,
+# called with the seed
+PROP_SIM_CMD = $(SIM4_TOOL) sim -f formal/lv_usbl_prop_tb.f --top lv_usbl_prop_tb --seed $(1) \
+	--build-threads $(JOBS) +seed=$(1) +cycles=$(PROP_SIM_CYCLES)
