@@ -566,7 +566,7 @@ module tb_lv_fpe;
     reads = '{13, 14, 15, 16, 18, 19};
     $display("timing test: results and predicates at exactly their latency");
 
-    for (int index = 0; index < 5; index++) begin
+    for (int index = 0; index < $size(loads); index++) begin
       idle_inputs();
       fpe_bus.main_op  = ldx(FPE_ADDR_W'(targets[index]));
       fpe_bus.ext_data = loads[index];
