@@ -100,8 +100,9 @@ $(BUILD)/usbl_tb/Vlv_usbl_tb: $(USBL_TB_LISTS) $(USBL_TB_SOURCES) $(wildcard rtl
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)
 
-# Mutation testing of every unit, each mutant against the test named in its row
-MUTANT_UNITS ?= fpe corr detect assoc ingest ddc regs solve
+# Mutation testing of every unit, each mutant against the test named in its row.
+# The mutants share compiled objects through ccache when it is on the path.
+MUTANT_UNITS ?= fpe corr detect assoc ingest ddc regs solve cordic unwrap dir usbl_regs regs_core fpe_seq
 
 .PHONY: mutants mutants-prove
 mutants:

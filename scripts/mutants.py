@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import functools
 import hashlib
 import math
 import os
@@ -52,10 +53,42 @@ CONTROL = re.compile(
     r"active|idle|mode|armed|issue|accept|inflight|room|queued|gate|ev_|req\b|ack\b|"
     r"\bce\b|\bwe\b|\bre\b|psel|penable|<=\s*1'b[01];")
 
+ELABORATION_CHECK = re.compile(r"\$(error|fatal|warning)\b")
+
 # Constant ranges and top-bit indices, whose + and - are never mutated
 CONSTANT_RANGE = re.compile(r"\[[^\[\]]*:[^\[\]]*\]|\[\s*[A-Z][A-Z0-9_]*\s*[-+]\s*\d+\s*\]")
 
-# Assigned test of each unit
+# Files of each draw. The Levee-TDOA draw takes the units of the lv_top file list
+# that the companion does not own. The Levee-USBL draw takes the companion's own
+# units and, in the shared detector and association units, only the lines that
+# exist for the phase build: those inside an 'if (PHASE) begin' generate branch.
+COMPANION_FILES = ["rtl/lv_cordic.sv", "rtl/lv_usbl_unwrap.sv", "rtl/lv_usbl_dir.sv",
+                   "rtl/lv_usbl_regs.sv", "rtl/lv_regs_core.sv", "rtl/lv_fpe_seq.sv"]
+PHASE_BUILD_FILES = ["rtl/lv_detect.sv", "rtl/lv_assoc.sv"]
+SCOPES = ("tdoa", "usbl")
+
+# Units named otherwise than by the second word of their file name
+UNIT_NAMES = {
+    "lv_usbl_unwrap": "unwrap",
+    "lv_usbl_dir": "dir",
+    "lv_usbl_regs": "usbl_regs",
+    "lv_regs_core": "regs_core",
+    "lv_fpe_seq": "fpe_seq",
+}
+
+# Assigned test of each unit in the Levee-USBL draw
+USBL_UNIT_TEST = {
+    "cordic": "unit-cordic",
+    "unwrap": "unit-unwrap",
+    "dir": "unit-dir",
+    "usbl_regs": "top_usbl_reset_record",
+    "regs_core": "top_regs_map",
+    "fpe_seq": "unit-solve",
+    "detect": "unit-detect-phase",
+    "assoc": "unit-assoc-phase",
+}
+
+# Assigned test of each unit in the Levee-TDOA draw
 UNIT_TEST = {
     "fpe": "unit-fpe",
     "corr": "unit-corr",
@@ -103,20 +136,73 @@ TESTS = {
         "run": ["make --no-print-directory formal FORMAL_TASKS=order:ddc"],
         "limit": 600,
     },
+    "unit-solve": {
+        "build": [],
+        "run": ["make --no-print-directory unit-solve JOBS=2"],
+        "limit": 1200,
+    },
+    "unit-cordic": {
+        "build": [],
+        "run": ["make --no-print-directory unit-cordic JOBS=2"],
+        "limit": 1500,
+    },
+    "unit-unwrap": {
+        "build": [],
+        "run": ["make --no-print-directory unit-unwrap JOBS=2"],
+        "limit": 900,
+    },
+    "unit-dir": {
+        "build": [],
+        "run": ["make --no-print-directory unit-dir JOBS=2"],
+        "limit": 1200,
+    },
+    "unit-assoc-phase": {
+        "build": [],
+        "run": ["make --no-print-directory unit-assoc-phase JOBS=2"],
+        "limit": 900,
+    },
+    "unit-detect-phase": {
+        "build": [],
+        "run": ["{python} {script} detect-phase full", "{python} {script} detect-phase proof"],
+        "limit": 1500,
+    },
 }
 
-# A test named top_CASE runs that top-level case alone
-TOP_TEST = {
-    "build": ["make --no-print-directory tb JOBS=2"],
-    "run": ["{python} dv/run_tests.py --only {test} --jobs 1 --no-coverage"],
-    "limit": 1800,
-}
+# A test named top_CASE runs that top-level case alone, built with its own testbench
+TOP_BUILD = {"tdoa": "tb", "usbl": "usbl-tb"}
+TOP_LIMIT = 1800
+
+
+@functools.lru_cache(maxsize=None)
+def top_suite():
+    sys.path.insert(0, str(ROOT / "dv"))
+    import run_tests  # pylint: disable=import-outside-toplevel
+    return {**run_tests.suite_tests(False), **run_tests.suite_tests(True)}
+
+
+def top_of(test):
+    entry = top_suite().get(test)
+    return entry["top"] if entry and entry["kind"] == "top" else None
 
 
 def test_of(row):
     if row["test"].startswith("top_"):
-        return TOP_TEST
+        return {
+            "build": [f"make --no-print-directory {TOP_BUILD[top_of(row['test'])]} JOBS=2"],
+            "run": ["{python} dv/run_tests.py --only {test} --jobs 1 --no-coverage"],
+            "limit": TOP_LIMIT,
+        }
     return TESTS[row["test"]]
+
+
+def cache_env():
+    # Share compiled objects between the copies through a compiler cache where one is on
+    # the path. The precompiled headers need the sloppiness below, or every compile misses.
+    if not shutil.which("ccache"):
+        return {}
+    return {"OBJCACHE": "ccache", "CCACHE_DIR": str(BUILD / "ccache"), "CCACHE_BASEDIR": str(BUILD),
+            "CCACHE_NOHASHDIR": "1", "CCACHE_MAXSIZE": "8G",
+            "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime"}
 
 
 PROOF_SIZE = {"N_CH": 2, "N_CODES": 2, "MAX_TAPS": 8, "MIN_READS": 64}
@@ -133,14 +219,41 @@ FAILED_LINE = re.compile(r"^\s*\d+ passed, [1-9]\d* failed\s*$", re.MULTILINE)
 
 def unit_of(path):
     name = pathlib.Path(path).stem
+    if name in UNIT_NAMES:
+        return UNIT_NAMES[name]
     if name.startswith("lv_ram_"):
         return name[len("lv_"):]
     return name.split("_")[1]
 
 
-def source_files():
-    files = sorted((ROOT / "rtl").glob("lv_*.sv")) + sorted((ROOT / "rtl" / "ram").glob("lv_*.sv"))
-    return [f for f in files if f.name not in ("lv_pkg.sv", "lv_top.sv")]
+def source_files(scope):
+    if scope == "usbl":
+        return [ROOT / f for f in COMPANION_FILES + PHASE_BUILD_FILES]
+    listed = (ROOT / "rtl" / "lv_top.f").read_text().split()
+    return [ROOT / f for f in listed
+            if re.fullmatch(r"rtl/(ram/)?lv_\w+\.sv", f) and not f.endswith(("_pkg.sv", "lv_top.sv"))
+            and f not in COMPANION_FILES]
+
+
+def phase_build_lines(lines):
+    # Number the lines inside every 'if (PHASE) begin' generate branch, counting begin and end
+    inside, depth = set(), None
+    for number, text in enumerate(lines, start=1):
+        code = text.split("//")[0]
+        if depth is None:
+            if not re.match(r"\s*(end\s+else\s+)?if\s*\(\s*PHASE\s*\)\s*begin\b", code):
+                continue
+            depth = sum(1 if word == "begin" else -1 for word in re.findall(r"\b(begin|end)\b", code))
+            continue
+        for word in re.findall(r"\b(begin|end)\b", code):
+            depth += 1 if word == "begin" else -1
+            if depth == 0:
+                break
+        if depth == 0:
+            depth = None
+        else:
+            inside.add(number)
+    return inside
 
 
 def mutate(code):
@@ -154,13 +267,22 @@ def mutate(code):
     return None, None
 
 
-def candidates():
+def candidates(scope):
     rows = []
-    for path in source_files():
+    for path in source_files(scope):
         relative = path.relative_to(ROOT).as_posix()
-        for number, text in enumerate(path.read_text().splitlines(), start=1):
+        lines = path.read_text().splitlines()
+        allowed = phase_build_lines(lines) if scope == "usbl" and relative in PHASE_BUILD_FILES else None
+        for number, text in enumerate(lines, start=1):
+            if allowed is not None and number not in allowed:
+                continue
             code = text.split("//")[0].rstrip()
             if not code.strip() or "\t" in text or '"' in code or SKIP_LINE.search(code):
+                continue
+
+            # Skip the condition of an elaboration check, whose fault only stops the build
+            following = next((line.strip() for line in lines[number:] if line.strip()), "")
+            if ELABORATION_CHECK.match(following):
                 continue
             operator, new = mutate(code.strip())
             if operator is None:
@@ -202,8 +324,9 @@ def draw(args):
               "later draws only add rows (--add N)")
         return 1
     taken = {(row["file"], int(row["line"])) for row in existing}
-    pool = [c for c in candidates() if (c[0], c[1]) not in taken]
-    print(f"draw: {len(pool)} candidate lines in {len(source_files())} files", flush=True)
+    pool = [c for c in candidates(args.scope) if (c[0], c[1]) not in taken]
+    print(f"draw: {len(pool)} candidate lines in {len(source_files(args.scope))} files of the "
+          f"{args.scope} draw", flush=True)
 
     # Shuffle every candidate once
     BUILD.mkdir(parents=True, exist_ok=True)
@@ -245,16 +368,17 @@ def draw(args):
         unit = unit_of(relative)
         rows.append({"id": f"m{first + index:02d}", "unit": unit, "file": relative,
                      "line": number, "class": kind, "old": old, "new": new,
-                     "test": UNIT_TEST[unit], "note": ""})
+                     "test": (USBL_UNIT_TEST if args.scope == "usbl" else UNIT_TEST)[unit],
+                     "note": ""})
         print(f"draw: m{first + index:02d} {kind:7s} {relative}:{number}", flush=True)
     write_table(rows)
     print(f"draw: wrote {len(picked)} rows to {TABLE.relative_to(ROOT)}")
     return 0
 
 
-def make_variable(name, root):
+def make_variable(name, root, *assignments):
     command = ["make", "--no-print-directory", "-s", "-C", str(root),
-               f"--eval=print-variable: ; @echo $({name})", "print-variable"]
+               f"--eval=print-variable: ; @echo $({name})", "print-variable", *assignments]
     return subprocess.run(command, capture_output=True, text=True, check=True).stdout.split()
 
 
@@ -272,6 +396,31 @@ def lint_corr():
 
 def lint_detect():
     return lint("lv_detect_tb", make_variable("DETECT_SOURCES", ROOT), ROOT)
+
+
+def detect_phase(size):
+    # Build the detector's phase build and replay the detector cases through it
+    out = pathlib.Path("build") / "detect_phase" / size
+    (ROOT / out).mkdir(parents=True, exist_ok=True)
+    sizes = ["--n-ch", "2", "--n-codes", "2"] if size == "proof" else []
+    print(f"detect-phase: writing the {size}-size cases", flush=True)
+    subprocess.run([sys.executable, "dv/unit/detect/detect_cases.py", "--out", str(out), *sizes],
+                   cwd=ROOT, check=True)
+    print(f"detect-phase: building at {size} size", flush=True)
+    command = make_variable("VERILATOR_BUILD", ROOT, "JOBS=2") + [
+        "--top-module", "lv_detect_tb", "-Mdir", str(out / "obj"), "-o", "Vtb", "-GPHASE=1",
+        *(["-GN_CH=2", "-GN_CODES=2"] if size == "proof" else []),
+        *make_variable("DETECT_SOURCES", ROOT)]
+    with (ROOT / out / "build.log").open("w") as log:
+        built = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode
+    if built != 0:
+        print("\n".join((ROOT / out / "build.log").read_text(errors="replace").splitlines()[-30:]))
+        print("detect-phase: build failed")
+        return 1
+    print(f"detect-phase: running at {size} size", flush=True)
+    return subprocess.run([str(out / "obj" / "Vtb"), f"+stim={out / 'stim.txt'}",
+                           f"+expect={out / 'expect.txt'}", "+verilator+rand+reset+2"],
+                          cwd=ROOT).returncode
 
 
 def locate(row, lines):
@@ -303,10 +452,12 @@ def plant(row, lines, number):
 
 
 def run_step(commands, cwd, log, deadline):
+    env = {**os.environ, **cache_env()}
     for command in commands:
         log.write(f"$ {command}\n")
         log.flush()
-        process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=log,
+        started = time.monotonic()
+        process = subprocess.Popen(command, shell=True, cwd=cwd, stdout=log, env=env,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         try:
             code = process.wait(timeout=max(deadline - time.monotonic(), 1))
@@ -314,8 +465,9 @@ def run_step(commands, cwd, log, deadline):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return "timeout"
+        log.write(f"{'exit code ' + str(code) if code else 'done'} after "
+                  f"{time.monotonic() - started:.0f} s\n")
         if code != 0:
-            log.write(f"exit code {code}\n")
             return "failed"
     return "ok"
 
@@ -326,13 +478,7 @@ def ignore_tree(directory, names):
     return [n for n in names if n == "__pycache__"]
 
 
-def run_mutant(row, keep):
-    copy = BUILD / row["id"]
-    log_path = BUILD / f"{row['id']}.log"
-    test = test_of(row)
-    start = time.monotonic()
-
-    # Copy the repository
+def fresh_copy(copy):
     if copy.exists():
         shutil.rmtree(copy)
     shutil.copytree(ROOT, copy, ignore=ignore_tree)
@@ -340,6 +486,29 @@ def run_mutant(row, keep):
     # Create the output folders first because Verilator makes only the last level of --Mdir
     for folder in ("fpe", "assoc", "logs"):
         (copy / "build" / folder).mkdir(parents=True)
+
+
+def warm_up(top, keep):
+    # Build the unchanged testbench once, so that the mutants' builds take its objects from the cache
+    copy = BUILD / f"clean-{top}"
+    start = time.monotonic()
+    fresh_copy(copy)
+    with (BUILD / f"clean-{top}.log").open("w") as log:
+        built = run_step([f"make --no-print-directory {TOP_BUILD[top]} JOBS=2"], copy, log,
+                         start + TOP_LIMIT)
+    if not keep:
+        shutil.rmtree(copy)
+    return built, time.monotonic() - start
+
+
+def run_mutant(row, keep):
+    copy = BUILD / row["id"]
+    log_path = BUILD / f"{row['id']}.log"
+    test = test_of(row)
+    start = time.monotonic()
+
+    # Copy the repository
+    fresh_copy(copy)
 
     # Plant the fault if its line is still there
     target = copy / row["file"]
@@ -387,6 +556,10 @@ def run_mutant(row, keep):
     return result, time.monotonic() - start
 
 
+def shown(path):
+    return pathlib.Path(path).relative_to(ROOT).as_posix()
+
+
 def known_issues():
     # A surviving mutant can be listed as test mutant_ID with the check 'survived'
     known = {}
@@ -427,11 +600,8 @@ def run(args):
         rows = [dict(row, test=args.against) for row in rows]
     unknown_tests = sorted({row["test"] for row in rows if not row["test"].startswith("top_")
                             and row["test"] not in TESTS})
-    sys.path.insert(0, str(ROOT / "dv"))
-    import run_tests  # pylint: disable=import-outside-toplevel
-    listed = {f"top_{case}" for case in run_tests.TOP_CASES + run_tests.LONG_CASES}
     unknown_tests += sorted({row["test"] for row in rows if row["test"].startswith("top_")
-                             and row["test"] not in listed})
+                             and top_of(row["test"]) is None})
     if unknown_tests:
         print(f"run: the table names tests that do not exist: {' '.join(unknown_tests)}")
         return 1
@@ -451,19 +621,55 @@ def run(args):
     outcome = {}
     workers = max(1, args.jobs // 2)
     print(f"run: {workers} mutants at a time, two cores each", flush=True)
+    tops = sorted({top_of(row["test"]) for row in rows if row["test"].startswith("top_")})
+    if cache_env():
+        print(f"run: compiler cache in {shown(BUILD / 'ccache')}", flush=True)
+    else:
+        tops = []
+        print("run: no compiler cache on the path, so every mutant builds its testbench whole",
+              flush=True)
+
+    # Start the longest first, from the last run's times where there are any
+    def expected(row):
+        if row["id"] in results and results[row["id"]][3] == row["test"]:
+            return float(results[row["id"]][5])
+        return test_of(row)["limit"] / 2
+
+    waiting = sorted(rows, key=expected, reverse=True)
+    warming, running, warm = {}, {}, set()
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(run_mutant, row, args.keep): row for row in rows}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            result, seconds = future.result()
-            outcome[row["id"]] = result
-            results[row["id"]] = [row["id"], row["unit"], row["class"], row["test"], result,
-                                  f"{seconds:.0f}"]
-            print(f"{result:9s} {row['id']} {row['unit']:8s} {row['test']:16s} "
-                  f"{row['file']}:{row['line']} ({seconds:.0f} s)", flush=True)
-            header = "id\tunit\tclass\ttest\tresult\tseconds\n"
-            RESULTS.write_text(header + "".join("\t".join(results[k]) + "\n"
-                                                for k in sorted(results)))
+        for top in tops:
+            print(f"run: building the unchanged {TOP_BUILD[top]} testbench once", flush=True)
+            warming[pool.submit(warm_up, top, args.keep)] = top
+        while waiting or running or warming:
+            # Hold a top-level mutant back until its clean build has filled the cache
+            while waiting and len(running) + len(warming) < workers:
+                ready = [row for row in waiting if not row["test"].startswith("top_")
+                         or top_of(row["test"]) not in tops or top_of(row["test"]) in warm]
+                if not ready:
+                    break
+                waiting.remove(ready[0])
+                running[pool.submit(run_mutant, ready[0], args.keep)] = ready[0]
+            done, _ = concurrent.futures.wait(list(running) + list(warming),
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                if future in warming:
+                    top = warming.pop(future)
+                    built, seconds = future.result()
+                    warm.add(top)
+                    print(f"run: unchanged {TOP_BUILD[top]} testbench built: {built} "
+                          f"({seconds:.0f} s)", flush=True)
+                    continue
+                row = running.pop(future)
+                result, seconds = future.result()
+                outcome[row["id"]] = result
+                results[row["id"]] = [row["id"], row["unit"], row["class"], row["test"], result,
+                                      f"{seconds:.0f}"]
+                print(f"{result:9s} {row['id']} {row['unit']:9s} {row['test']:22s} "
+                      f"{row['file']}:{row['line']} ({seconds:.0f} s)", flush=True)
+                header = "id\tunit\tclass\ttest\tresult\tseconds\n"
+                RESULTS.write_text(header + "".join("\t".join(results[k]) + "\n"
+                                                    for k in sorted(results)))
 
     # Mark rows whose line has vanished, so that they leave the run as the rules allow
     gone = [row for row in rows if outcome[row["id"]] == "line-gone"]
@@ -579,6 +785,7 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--add", type=int, default=0)
+    draw_parser.add_argument("--scope", choices=SCOPES, default="tdoa")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("--units", nargs="*", default=None)
@@ -592,7 +799,10 @@ def main():
     prove_parser.add_argument("--sizes", nargs="+", default=["full", "proof"])
     prove_parser.add_argument("--limit", type=int, default=1800)
     prove_parser.add_argument("--jobs", type=int, default=min(6, os.cpu_count() or 2))
-    commands.add_parser("list")
+    list_parser = commands.add_parser("list")
+    list_parser.add_argument("--scope", choices=SCOPES, default="tdoa")
+    phase_parser = commands.add_parser("detect-phase")
+    phase_parser.add_argument("size", choices=["full", "proof"])
     commands.add_parser("lint-corr")
     commands.add_parser("lint-detect")
     args = parser.parse_args()
@@ -607,7 +817,9 @@ def main():
         return lint_corr()
     if args.command == "lint-detect":
         return lint_detect()
-    for relative, number, kind, old, new in candidates():
+    if args.command == "detect-phase":
+        return detect_phase(args.size)
+    for relative, number, kind, old, new in candidates(args.scope):
         print(f"{kind:7s} {relative}:{number}\t{old}\t{new}")
     return 0
 
