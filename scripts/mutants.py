@@ -109,7 +109,8 @@ ASSOC_BUILD = ("verilator --binary --timing --assert --x-assign unique --x-initi
                "--Mdir build/assoc/mutant_{n}x{n} -o lv_assoc_tb -j 2")
 ASSOC_RUN = "build/assoc/mutant_{n}x{n}/lv_assoc_tb +verilator+rand+reset+2 +verilator+seed+1"
 
-# Build step, test step and wall-clock limit of each test, run from the copy
+# Build step, test step and wall-clock limit of each test, run from the copy. A test
+# given in stages builds and runs each stage in turn.
 TESTS = {
     "unit-fpe": {
         "build": ["make --no-print-directory -C dv/unit/fpe {copy}/build/fpe/obj/Vtb_lv_fpe JOBS=2"],
@@ -127,8 +128,8 @@ TESTS = {
         "limit": 1200,
     },
     "unit-assoc": {
-        "build": [ASSOC_BUILD.replace("{n}", "8"), ASSOC_BUILD.replace("{n}", "2")],
-        "run": [ASSOC_RUN.replace("{n}", "8"), ASSOC_RUN.replace("{n}", "2")],
+        "stages": [{"build": [ASSOC_BUILD.replace("{n}", size)], "run": [ASSOC_RUN.replace("{n}", size)]}
+                   for size in ("8", "2")],
         "limit": 900,
     },
     "formal-order-ddc": {
@@ -526,9 +527,17 @@ def run_mutant(row, keep):
     with log_path.open("w") as log:
         log.write(f"{row['id']} {row['file']}:{number} (drawn at line {row['line']})\n"
                   f"- {row['old']}\n+ {row['new']}\n")
-        built = run_step([c.format(**fields) for c in test["build"]], copy, log, deadline)
-        if built == "ok":
-            tested = run_step([c.format(**fields) for c in test["run"]], copy, log, deadline)
+
+        # Stop at the first stage that fails, because its kill is enough
+        for stage in test.get("stages", [test]):
+            built = run_step([c.format(**fields) for c in stage["build"]], copy, log, deadline)
+            if built != "ok":
+                break
+            log.flush()
+            tested = run_step([c.format(**fields) for c in stage["run"]], copy, log, deadline)
+            log.flush()
+            if tested != "ok" or FAILED_LINE.search(log_path.read_text(errors="replace")):
+                break
     if built == "timeout":
         result = "timeout"
     elif built != "ok":
