@@ -112,8 +112,11 @@ ASSOC_RUN = "build/assoc/mutant_{n}x{n}/lv_assoc_tb +verilator+rand+reset+2 +ver
 # Build step, test step and wall-clock limit of each test, run from the copy. A test
 # given in stages builds and runs each stage in turn.
 TESTS = {
+    # Give the engine's makefile a relative root, because the simulator writes each source's
+    # path into its output and an absolute one would differ from copy to copy
     "unit-fpe": {
-        "build": ["make --no-print-directory -C dv/unit/fpe {copy}/build/fpe/obj/Vtb_lv_fpe JOBS=2"],
+        "build": ["make --no-print-directory -C dv/unit/fpe ROOT=../../.. ../../../build/fpe/obj/Vtb_lv_fpe "
+                  "JOBS=2"],
         "run": ["make --no-print-directory unit-fpe JOBS=2"],
         "limit": 1200,
     },
