@@ -12,9 +12,18 @@ PYTHON ?= python3
 
 VERILATOR ?= verilator
 COVERAGE_FLAGS ?=
+# Compile the code that runs once without optimization, and the rest at -O2
+# with link-time optimization, which inlines the run-time library's
+# assertion-control query that every assertion and cover point makes each cycle
+VERILATOR_CPP_OPT ?= -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" -CFLAGS -flto=auto -LDFLAGS -flto=auto
+export VERILATOR_CPP_OPT
 VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(COVERAGE_FLAGS) \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	-CFLAGS -O2 -CFLAGS -Wno-unknown-warning-option
+	$(VERILATOR_CPP_OPT) -CFLAGS -Wno-unknown-warning-option
+
+# Keep the model's case folders by content, so that repeated runs and the
+# mutant runs in their own copies skip the model step
+export LV_MODEL_CACHE ?= $(abspath $(BUILD))/model_cache
 
 # The checker folder also holds the companion's checkers, so the Levee-TDOA
 # testbench takes its own from a list
@@ -40,25 +49,47 @@ USBL_TOP := lv_usbl_top
 USBL_F := rtl/lv_usbl_top.f
 USBL_WAIVERS := rtl/lv_usbl_top.vlt
 
+# Run the eight lint runs side by side
+LINT_RUNS := verilator-tdoa-full verilator-tdoa-proof slang-tdoa-full slang-tdoa-proof \
+	verilator-usbl-full verilator-usbl-proof slang-usbl-full slang-usbl-proof
+.PHONY: $(addprefix lint-,$(LINT_RUNS))
+
 lint:
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target $(addprefix lint-,$(LINT_RUNS))
+	@echo "lint: passed"
+
+lint-verilator-tdoa-full:
 	@echo "lint: verilator -Wall, lv_top full size"
 	$(VERILATOR) --lint-only -Wall --top-module lv_top -f $(RTL_F) -f $(MACRO_F)
+
+lint-verilator-tdoa-proof:
 	@echo "lint: verilator -Wall, lv_top proof size"
 	$(VERILATOR) --lint-only -Wall --top-module lv_top $(PROOF_PARAMS) -f $(RTL_F) -f $(MACRO_F)
+
+lint-slang-tdoa-full:
 	@echo "lint: slang, lv_top full size"
 	slang --top lv_top -f $(RTL_F) -f $(MACRO_F) -q
+
+lint-slang-tdoa-proof:
 	@echo "lint: slang, lv_top proof size"
 	slang --top lv_top -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(RTL_F) -f $(MACRO_F) -q
+
+lint-verilator-usbl-full:
 	@echo "lint: verilator -Wall, $(USBL_TOP) full size"
 	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) $(USBL_WAIVERS) -f $(USBL_F) -f $(MACRO_F)
+
+lint-verilator-usbl-proof:
 	@echo "lint: verilator -Wall, $(USBL_TOP) proof size"
 	$(VERILATOR) --lint-only -Wall --top-module $(USBL_TOP) $(PROOF_PARAMS) $(USBL_WAIVERS) -f $(USBL_F) \
 		-f $(MACRO_F)
+
+lint-slang-usbl-full:
 	@echo "lint: slang, $(USBL_TOP) full size"
 	slang --top $(USBL_TOP) -f $(USBL_F) -f $(MACRO_F) -q
+
+lint-slang-usbl-proof:
 	@echo "lint: slang, $(USBL_TOP) proof size"
 	slang --top $(USBL_TOP) -G N_CH=2 -G N_CODES=2 -G MAX_TAPS=8 -f $(USBL_F) -f $(MACRO_F) -q
-	@echo "lint: passed"
 
 # Elaborate both tops for synthesis
 elab:

@@ -4,6 +4,7 @@
 import argparse
 import os
 import pathlib
+import shlex
 import subprocess
 import sys
 import time
@@ -45,7 +46,8 @@ def build(size_name, build_dir, jobs):
     command = [
         "verilator", "--binary", "--timing", "--assert", "--top-module", "tb_corr",
         "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-        "-O2", "-CFLAGS", "-O2", "-j", str(jobs), "--Mdir", str(obj), "-o", "Vtb_corr",
+        "-O2", *shlex.split(os.environ.get("VERILATOR_CPP_OPT", "-CFLAGS -O2")),
+        "-j", str(jobs), "--Mdir", str(obj), "-o", "Vtb_corr",
         *params, *os.environ.get("COVERAGE_FLAGS", "").split(), *[str(ROOT / f) for f in RTL],
     ]
     log = build_dir / f"build_{size_name}.log"

@@ -43,7 +43,7 @@ $(OBJ)/Vtb_lv_fpe: $(SOURCES) $(LINT_CONFIG)
 	@mkdir -p $(BUILD)
 	@echo "fpe: building the testbench"
 	$(VERILATOR) --binary --timing --assert -Wall -j $(JOBS) $(COVERAGE_FLAGS) \
-	  --x-assign unique --x-initial unique -CFLAGS -O2 \
+	  --x-assign unique --x-initial unique $(or $(VERILATOR_CPP_OPT),-CFLAGS -O2) \
 	  --top-module tb_lv_fpe --Mdir $(OBJ) $(LINT_CONFIG) $(SOURCES)
 
 lint:
