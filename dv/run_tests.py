@@ -3,13 +3,17 @@
 
 import argparse
 import concurrent.futures
+import hashlib
+import importlib.metadata
 import json
 import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
 import time
 import zlib
 
@@ -41,11 +45,11 @@ UNIT_TESTS = {
     "unit_dir": ["make --no-print-directory unit-dir JOBS=2"],
     "unit_dir_program": ["make --no-print-directory unit-dir-program"],
     "model_usbl_selftest": ["PYTHONPATH=dv/model python3 -m lvmodel.usbl_selftest"],
+    "reduced_cases": ["python3 dv/tests/reduced_cases.py --check"],
 }
 
-# Top-level cases of lv_top, each a definition in dv/tests/cases
+# Top-level cases of lv_top in make test, each a definition in dv/tests/cases
 TOP_CASES = [
-    "ping_511",
     "ping_63",
     "netlist_ping",
     "sweep_63",
@@ -76,11 +80,6 @@ TOP_CASES = [
     "regs_map",
     "irq_queue",
     "sweep_18k",
-    "sweep_21k",
-    "sweep_22k7",
-    "sweep_24k",
-    "sweep_27k",
-    "sweep_30k",
     "sweep_32k",
     "sweep_switched_24k",
     "sweep_127",
@@ -92,8 +91,30 @@ TOP_CASES = [
     "queue_full",
 ]
 
-# Cases that run for tens of minutes, outside the regular run (make test-long)
-LONG_CASES = ["realrate_8x511", "commit_1km", "sweep_255", "ping_511_18k", "multipath_511", "latency_real"]
+# Cases that run for tens of minutes, outside the regular run (make test-long).
+# The 511-chip cases take from 1,200 s to 1,700 s of one core in the plain build
+# and more than twice that with coverage, near the whole wall time of make test
+# on 8 cores. make test keeps the arrival sweeps at the band's edges (18 and
+# 32 kHz), the hard-switched sweeps at 21.5 and 24 kHz and the 127-chip sweep;
+# the band-limited sweeps inside the band run here.
+LONG_CASES = ["ping_511", "realrate_8x511", "commit_1km", "sweep_255", "ping_511_18k", "multipath_511",
+              "latency_real", "sweep_21k", "sweep_22k7", "sweep_24k", "sweep_27k", "sweep_30k"]
+
+# Seed of each lv_top case, kept when a case moves between make test and make test-long
+TOP_SEEDS = {
+    "ping_511": 1, "ping_63": 2, "netlist_ping": 3, "sweep_63": 4, "close_burst": 5, "abort_burst": 6,
+    "backpressure_random": 7, "backpressure_stall": 8, "coplanar": 9, "coplanar_tilted": 10, "few": 11,
+    "run_toggle": 12, "code_disable": 13, "commit_overlap": 14, "reset_mid": 15, "reset_in_flight": 16,
+    "reset_record": 17, "snr_0db": 18, "gap_near": 19, "gap_far": 20, "stale_wrap": 21,
+    "window_edge": 22, "carrier_32k": 23, "carrier_18k": 24, "multipath": 25, "multipath_direct": 26,
+    "two_beacons": 27, "full_scale": 28, "regs_map": 29, "irq_queue": 30, "sweep_18k": 31,
+    "sweep_21k": 32, "sweep_22k7": 33, "sweep_24k": 34, "sweep_27k": 35, "sweep_30k": 36,
+    "sweep_32k": 37, "sweep_switched_24k": 38, "sweep_127": 39, "multipath_127": 40,
+    "multipath_255": 41, "duplicate": 42, "cand_overflow": 43, "diverged": 44, "queue_full": 45,
+    "realrate_8x511": 1, "commit_1km": 2, "sweep_255": 3, "ping_511_18k": 4, "multipath_511": 5,
+    "latency_real": 6
+}
+# A case added after these takes its seed from its name, as a Levee-USBL case does
 
 # Testbench of each top level: make target, binary under the build folder, model and checker
 TOPS = {
@@ -103,20 +124,22 @@ TOPS = {
              "cases": "lvmodel.usbl_cases", "check": "lvmodel.usbl_check"},
 }
 
-# Tests started ahead of the rest because they take the longest
-FIRST = ["top_ping_511", "top_usbl_ping_511", "top_multipath_255", "top_sweep_127", "top_snr_0db",
-         "top_sweep_63", "top_usbl_snr_0db", "top_usbl_snr_slip", "top_usbl_sweep_3d_18k",
+# Tests started ahead of the rest because they take the longest, longest first
+FIRST = ["top_multipath_255", "top_sweep_127", "top_usbl_snr_0db", "top_snr_0db", "top_sweep_63",
+         "top_sweep_18k", "top_sweep_32k", "top_sweep_switched_24k", "top_usbl_snr_slip_16of64",
+         "top_usbl_sweep_3d_18k_16of64", "top_usbl_sweep_3d_25k_16of64", "top_usbl_sweep_3d_32k_16of64",
+         "top_usbl_sweep_planar_18k_16of64", "top_usbl_sweep_planar_25k_16of64",
+         "top_usbl_sweep_planar_32k_16of64",
+         # make test-long
+         "top_ping_511", "top_ping_511_18k", "top_multipath_511", "top_realrate_8x511",
+         "top_usbl_ping_511", "top_usbl_realrate_8x511", "top_usbl_snr_slip", "top_usbl_sweep_3d_18k",
          "top_usbl_sweep_3d_25k", "top_usbl_sweep_3d_32k", "top_usbl_sweep_planar_18k",
-         "top_usbl_sweep_planar_25k", "top_usbl_sweep_planar_32k", "top_usbl_echo_255"]
+         "top_usbl_sweep_planar_25k", "top_usbl_sweep_planar_32k", "top_usbl_echo_255", "top_commit_1km",
+         "top_sweep_255"]
 
-# Tests that run in the plain build when coverage is collected, with the reason
-PLAIN_BUILD = {
-    "top_ping_511": "its 134 million cycles take about 1,700 s in the plain build, and coverage made "
-                    "top_ping_63 2.3 times slower (312 s of CPU time against 135 s), which would take "
-                    "this case past the 3,000 s time-out of a test",
-    "top_usbl_ping_511": "its 106 million cycles take about 1,200 s in the plain build, and coverage at "
-                         "2.3 times that would bring it near the 3,000 s time-out of a test",
-}
+# Tests that run in the plain build when coverage is collected, with the reason.
+# No Levee-TDOA test of make test needs one since top_ping_511 moved to make test-long.
+PLAIN_BUILD = {}
 
 # Tests that run no simulation, so they leave no coverage data, with the reason
 NO_COVERAGE_DATA = {
@@ -124,9 +147,26 @@ NO_COVERAGE_DATA = {
     "tables": "it compares the generated tables with their generators",
     "unit_dir_program": "it checks the direction program in Python",
     "model_usbl_selftest": "it checks the Levee-USBL reference model in Python",
+    "reduced_cases": "it compares the reduced sweep cases of make test with the full sweeps they come from",
 }
 
 TIMEOUT_SECONDS = 3000
+_RUNNING = set()
+_RUNNING_LOCK = threading.Lock()
+
+# Files the model step reads besides the case definition. A case folder is
+# reused while these, the definition, Python and the packages are unchanged,
+# from the model cache (LV_MODEL_CACHE, by default build/model_cache) where the
+# build folder does not hold it, as in the mutant runs' copies.
+MODEL_INPUTS = ["dv/model/**/*.py", "scripts/gen_ddc_tables.py", "scripts/lv_asm.py",
+                "scripts/lv_usbl_dir_asm.py", "rtl/lv_detect_bias.svh"]
+MODEL_PACKAGES = ["numpy", "softfloatpy"]
+MODEL_STAMP = ".model_key"
+_MODEL_DIGEST = []
+
+# Sources whose lines and branches make coverage does not judge, left out of
+# the coverage build with the files it excludes; cover points still count
+COVERAGE_OFF = ["dv/*", "rtl/sim/*"]
 
 
 def usbl_cases():
@@ -168,11 +208,112 @@ def suite_tests(long=False):
     if not long:
         for name, commands in UNIT_TESTS.items():
             tests[name] = {"kind": "unit", "commands": commands}
-    for index, case in enumerate(LONG_CASES if long else TOP_CASES):
-        tests[f"top_{case}"] = {"kind": "top", "top": "tdoa", "case": case, "seed": index + 1}
+    for case in LONG_CASES if long else TOP_CASES:
+        seed = TOP_SEEDS.get(case) or usbl_seed(case)
+        tests[f"top_{case}"] = {"kind": "top", "top": "tdoa", "case": case, "seed": seed}
     for case in long_usbl if long else regular_usbl:
         tests[f"top_{case}"] = {"kind": "top", "top": "usbl", "case": case, "seed": usbl_seed(case)}
     return tests
+
+
+def model_digest():
+    # Digest of every model input but the case definition, read once a run
+    if not _MODEL_DIGEST:
+        digest = hashlib.sha256(sys.version.encode())
+        for package in MODEL_PACKAGES:
+            try:
+                version = importlib.metadata.version(package)
+            except importlib.metadata.PackageNotFoundError:
+                version = "missing"
+            digest.update(f"\0{package} {version}".encode())
+        paths = sorted({path for pattern in MODEL_INPUTS for path in ROOT.glob(pattern) if path.is_file()})
+        for path in paths:
+            digest.update(f"\0{path.relative_to(ROOT)}\0".encode())
+            digest.update(path.read_bytes())
+        _MODEL_DIGEST.append(digest.hexdigest())
+    return _MODEL_DIGEST[0]
+
+
+def model_key(test):
+    # Key of the case folder that the model step writes for a top-level test
+    definition = CASES / f"{test['case']}.json"
+    text = definition.read_bytes() if definition.exists() else b"missing"
+    digest = hashlib.sha256(f"{model_digest()} {TOPS[test['top']]['cases']} {test['case']}\0".encode())
+    digest.update(text)
+    return digest.hexdigest()[:40]
+
+
+def model_cache():
+    return pathlib.Path(os.environ.get("LV_MODEL_CACHE") or BUILD / "model_cache")
+
+
+def read_stamp(folder):
+    # Key and file names of the model output that a case folder holds, or None
+    stamp = folder / MODEL_STAMP
+    if not stamp.exists():
+        return None, []
+    lines = stamp.read_text().splitlines()
+    return (lines[0], lines[1:]) if lines else (None, [])
+
+
+def reuse_case_folder(key, folder, log):
+    # Put the model's case folder of this key in place without running the model,
+    # with nothing left in it from an earlier run; say whether it could
+    stamped, names = read_stamp(folder)
+    if stamped == key and all((folder / name).is_file() for name in names):
+        kept = {name.split("/")[0] for name in names} | {MODEL_STAMP}
+        for item in folder.iterdir():
+            if item.name not in kept:
+                shutil.rmtree(item) if item.is_dir() else item.unlink()
+        log.write(f"model: the case folder holds the model output of key {key}, model step skipped\n")
+        return True
+    cached = model_cache() / key
+    stamped, names = read_stamp(cached)
+    if stamped != key or not all((cached / name).is_file() for name in names):
+        return False
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(cached, folder)
+    log.write(f"model: case folder copied from {shown(cached)}, model step skipped\n")
+    return True
+
+
+def keep_case_folder(key, folder):
+    # Stamp a case folder that the model has just written and keep a copy in the cache
+    names = sorted(str(path.relative_to(folder)) for path in folder.rglob("*") if path.is_file())
+    (folder / MODEL_STAMP).write_text("\n".join([key] + names) + "\n")
+    cache = model_cache()
+    if read_stamp(cache / key)[0] == key:
+        return
+    cache.mkdir(parents=True, exist_ok=True)
+    part = cache / f".{key}.{os.getpid()}.{threading.get_ident()}"
+    shutil.rmtree(part, ignore_errors=True)
+    shutil.copytree(folder, part)
+    try:
+        part.rename(cache / key)
+    except OSError:
+        shutil.rmtree(part, ignore_errors=True)
+
+
+def coverage_config(folder):
+    # Write the Verilator configuration that leaves COVERAGE_OFF uncounted, with
+    # each pattern as a path from the repository root and as an absolute path
+    excluded = []
+    try:
+        sys.path.insert(0, str(ROOT / "dv"))
+        import coverage_report  # pylint: disable=import-outside-toplevel
+        excluded = list(coverage_report.EXCLUDED)
+    except (ImportError, AttributeError):
+        pass
+    lines = ["`verilator_config", "// Written by dv/run_tests.py: count the lines and branches of the RTL alone"]
+    for pattern in COVERAGE_OFF + excluded:
+        for name in (pattern, f"{ROOT}/{pattern}"):
+            lines.append(f'coverage_off -file "{name}"')
+    folder.mkdir(parents=True, exist_ok=True)
+    path = folder / "coverage_rtl_only.vlt"
+    text = "\n".join(lines) + "\n"
+    if not path.exists() or path.read_text() != text:
+        path.write_text(text)
+    return path
 
 
 def read_known_issues():
@@ -197,18 +338,44 @@ def shown(path):
     return str(path.relative_to(ROOT)) if ROOT in path.parents else str(path)
 
 
+def stop_group(process):
+    # End a command and everything that it started: the shell alone would leave the simulation running
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
 def run_command(command, env, log):
+    # Run a command in its own process group, so that a time-out or an interrupted run ends all of it
     log.write(f"$ {command}\n")
     log.flush()
+    process = subprocess.Popen(command, shell=True, cwd=ROOT, env=env, stdout=log,
+                               stderr=subprocess.STDOUT, start_new_session=True)
+    with _RUNNING_LOCK:
+        _RUNNING.add(process)
     try:
-        result = subprocess.run(command, shell=True, cwd=ROOT, env=env, stdout=log,
-                                stderr=subprocess.STDOUT, timeout=TIMEOUT_SECONDS)
+        code = process.wait(timeout=TIMEOUT_SECONDS)
     except subprocess.TimeoutExpired:
+        stop_group(process)
+        process.wait()
         log.write(f"time-out after {TIMEOUT_SECONDS} s\n")
         return "timeout"
-    if result.returncode != 0:
-        log.write(f"exit code {result.returncode}\n")
-    return result.returncode
+    finally:
+        with _RUNNING_LOCK:
+            _RUNNING.discard(process)
+    if code != 0:
+        log.write(f"exit code {code}\n")
+    return code
+
+
+def stop_all(*_):
+    # End every command still running, on an interrupt or a termination of the runner
+    with _RUNNING_LOCK:
+        running = list(_RUNNING)
+    for process in running:
+        stop_group(process)
+    raise SystemExit(130)
 
 
 def run_commands(name, commands, env_extra=None):
@@ -237,19 +404,26 @@ def testbench_failure(tail):
     return "testbench error"
 
 
-def run_top_case(name, commands, env_extra, excused):
-    # Run a top-level case in three steps and tell the model, the testbench and the checker apart
+def run_top_case(name, commands, env_extra, excused, key=None):
+    # Run a top-level case in three steps and tell the model, the testbench and the checker apart;
+    # with a key, reuse the model's case folder of that key where there is one
     env = dict(os.environ)
     env.update(env_extra)
     model_command, tb_command, check_command, folder = commands
+    folder = pathlib.Path(folder)
     start = time.monotonic()
     log_path = LOGS / f"{name}.log"
-    failed_path = pathlib.Path(folder) / "failed_checks.txt"
+    failed_path = folder / "failed_checks.txt"
     with log_path.open("w") as log:
-        code = run_command(model_command, env, log)
-        if code != 0:
-            reason = "model time-out" if code == "timeout" else "model failed to build the case"
-            return {"state": "fail", "reason": reason}, time.monotonic() - start
+        if not (key and reuse_case_folder(key, folder, log)):
+            # Start from an empty folder, so that the folder holds the model output alone
+            shutil.rmtree(folder, ignore_errors=True)
+            code = run_command(model_command, env, log)
+            if code != 0:
+                reason = "model time-out" if code == "timeout" else "model failed to build the case"
+                return {"state": "fail", "reason": reason}, time.monotonic() - start
+            if key:
+                keep_case_folder(key, folder)
 
         log.flush()
         tb_start = log.tell()
@@ -373,7 +547,11 @@ def main():
                         help="build without coverage and keep no coverage data")
     parser.add_argument("--build", type=pathlib.Path, default=DEFAULT_BUILD,
                         help="build folder, by default build/ of the repository")
+    parser.add_argument("--no-model-cache", action="store_true",
+                        help="run the model step of every top-level case, reusing no case folder")
     args = parser.parse_args()
+    signal.signal(signal.SIGINT, stop_all)
+    signal.signal(signal.SIGTERM, stop_all)
 
     global BUILD, LOGS
     BUILD = args.build.resolve()
@@ -421,7 +599,7 @@ def main():
         print("running the long cases in the plain build, without coverage", flush=True)
     else:
         print("running in the plain build, without coverage", flush=True)
-    coverage_env = {"COVERAGE_FLAGS": COVERAGE_FLAGS}
+    coverage_env = {"COVERAGE_FLAGS": f"{COVERAGE_FLAGS} {coverage_config(coverage_build)}"} if coverage else {}
     jobs_of = {}
     builds = {}
     for name, test in tests.items():
@@ -432,13 +610,14 @@ def main():
             extra = "" if build == DEFAULT_BUILD else f" BUILD={build}"
             commands = [command + extra if command.startswith("make ") else command
                         for command in test["commands"]]
-            jobs_of[name] = ("unit", commands, env, None)
+            jobs_of[name] = ("unit", commands, env, None, None)
             continue
         data_file = data / name / f"{name}.dat" if covered else None
         key = (test["top"], covered)
         builds.setdefault(key, [])
         builds[key].append(name)
-        jobs_of[name] = ("top", top_case_commands(test, build, data_file), {**MODEL_ENV, **env}, key)
+        jobs_of[name] = ("top", top_case_commands(test, build, data_file), {**MODEL_ENV, **env}, key,
+                         None if args.no_model_cache else model_key(test))
 
     # Start the longest tests first so that they overlap the short ones
     def priority(name):
@@ -481,9 +660,9 @@ def main():
         def fill():
             while queue and len(running) < args.jobs:
                 name = queue.pop(0)
-                kind, commands, env, _ = jobs_of[name]
+                kind, commands, env, _, model = jobs_of[name]
                 if kind == "top":
-                    future = pool.submit(run_top_case, name, commands, env, known.get(name, {}))
+                    future = pool.submit(run_top_case, name, commands, env, known.get(name, {}), model)
                 else:
                     future = pool.submit(run_commands, name, commands, env)
                 running[future] = ("test", name, None)
