@@ -15,7 +15,7 @@ COVERAGE_FLAGS ?=
 # Compile the code that runs once without optimization, and the rest at -O2
 # with link-time optimization, which inlines the run-time library's
 # assertion-control query that every assertion and cover point makes each cycle
-VERILATOR_CPP_OPT ?= -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" -CFLAGS -flto=auto -LDFLAGS -flto=auto
+VERILATOR_CPP_OPT ?= -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" -CFLAGS -flto=$(JOBS) -LDFLAGS -flto=$(JOBS)
 export VERILATOR_CPP_OPT
 VERILATOR_BUILD = $(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(COVERAGE_FLAGS) \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
