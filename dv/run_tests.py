@@ -147,15 +147,6 @@ def usbl_cases():
     return regular, long_cases, notes
 
 
-# The companion's top-level cases run in the plain build. Its coverage is not
-# judged yet, the shared units' phase builds are covered by their unit benches,
-# and coverage would more than double the largest share of the suite's time.
-USBL_PLAIN_REASON = ("it is a Levee-USBL top-level case, whose coverage is not judged yet, and coverage "
-                     "would make it about 2.3 times slower")
-for _case in usbl_cases()[0]:
-    PLAIN_BUILD.setdefault(f"top_{_case}", USBL_PLAIN_REASON)
-
-
 def usbl_seed(case):
     # Take the seed from the case name, so that adding a case leaves the others' seeds alone
     return zlib.crc32(case.encode()) % 1000000 + 1
