@@ -36,4 +36,17 @@ module lv_cordic_checker #(
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) out_valid ##1 out_valid);
 
+  // Cover a result in every quadrant
+  c_quadrant_first :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && out_phase[$bits(out_phase)-1-:2] == 2'd0);
+
+  c_quadrant_second :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && out_phase[$bits(out_phase)-1-:2] == 2'd1);
+
+  c_quadrant_third :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && out_phase[$bits(out_phase)-1-:2] == 2'd2);
+
+  c_quadrant_fourth :
+  cover property (@(posedge clk) disable iff (!rst_n) out_valid && out_phase[$bits(out_phase)-1-:2] == 2'd3);
+
 endmodule

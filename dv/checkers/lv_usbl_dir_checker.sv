@@ -46,8 +46,11 @@ module lv_usbl_dir_checker #(
   localparam int unsigned RESIDUAL = 4;
   localparam int unsigned GAP = 5;
   localparam int unsigned ABORTED = 6;
+  localparam int unsigned DUPLICATE = 7;
   localparam int unsigned LATE = 8;
+  localparam int unsigned CAND_OVERFLOW = 9;
   localparam int unsigned NONFINITE = 10;
+  localparam int unsigned MARGIN = 11;
   localparam int unsigned COUNT_W = $clog2(T_DIR + 2);
 
   logic job_accept;
@@ -235,14 +238,26 @@ module lv_usbl_dir_checker #(
   c_residual :
   cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_status[RESIDUAL]);
 
+  c_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_status[GAP]);
+
   c_aborted :
   cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_status[ABORTED]);
+
+  c_duplicate :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_status[DUPLICATE]);
 
   c_late :
   cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_status[LATE]);
 
+  c_cand_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_status[CAND_OVERFLOW]);
+
   c_nonfinite :
   cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_status[NONFINITE]);
+
+  c_margin :
+  cover property (@(posedge clk) disable iff (!rst_n) first_offer && fixes_status[MARGIN]);
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) fix_accept && jobs_valid);

@@ -171,4 +171,10 @@ module lv_usbl_unwrap_checker #(
   c_both_banks :
   cover property (@(posedge clk) disable iff (!rst_n) unwrap_busy == '1);
 
+  c_reference_outside :
+  cover property (@(posedge clk) disable iff (!rst_n) give && !ujobs_data.mask[ujobs_data.ref_ch]);
+
+  c_trimmed :
+  cover property (@(posedge clk) disable iff (!rst_n) take && trim[jobs_data.bank] != '0);
+
 endmodule

@@ -41,6 +41,7 @@ bind lv_usbl_regs lv_usbl_regs_checker #(
     .clk(clk),
     .rst_n(rst_n),
     .cycle(u_core.cycle),
+    .wrap(cfg.ev_wrap),
     .current(geom.current),
     .assoc_busy(geom.assoc_busy),
     .solve_busy(geom.solve_busy),

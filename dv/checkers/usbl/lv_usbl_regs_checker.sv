@@ -10,6 +10,7 @@ module lv_usbl_regs_checker
     input logic   clk,
     input logic   rst_n,
     input cycle_t cycle,
+    input logic   wrap,
 
     // Banks
     input logic                                       current,
@@ -228,11 +229,29 @@ module lv_usbl_regs_checker
       norm_limit == NORM_LIMIT_DEFAULT)
   else $error("live limits not at their reset values");
 
+  // Cover commits, the full queue, LATE and the sink holding a record
+  c_commit_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      bank_load && (assoc_busy | solve_busy | unwrap_busy) != '0);
+
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) held == (SLOT_W + 1)'(FIX_DEPTH));
+
   c_record_late :
   cover property (@(posedge clk) disable iff (!rst_n) fix_accept && fix_data.status[UST_LATE]);
 
   c_record_held_by_sink :
   cover property (@(posedge clk) disable iff (!rst_n)
       held != '0 && beat == '0 && head_lag == '0 && !m_axis_tvalid);
+
+  c_index_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) wrap);
+
+  // Cover reset with a window open and with a record leaving
+  c_reset_window_open :
+  cover property (@(posedge clk) rst_n && assoc_busy != '0 ##1 !rst_n);
+
+  c_reset_record_leaving :
+  cover property (@(posedge clk) rst_n && m_axis_tvalid && beat != '0 ##1 !rst_n);
 
 endmodule

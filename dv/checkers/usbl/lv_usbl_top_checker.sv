@@ -254,8 +254,37 @@ module lv_usbl_top_checker
   c_fix_margin :
   cover property (@(posedge clk) disable iff (!rst_n) fix_accept && status[UST_MARGIN]);
 
+  c_fix_gap :
+  cover property (@(posedge clk) disable iff (!rst_n) fix_accept && status[UST_GAP]);
+
+  c_fix_duplicate :
+  cover property (@(posedge clk) disable iff (!rst_n) fix_accept && status[UST_DUPLICATE]);
+
+  c_fix_cand_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) fix_accept && status[UST_CAND_OVERFLOW]);
+
+  // Cover both array modes and both sides of the plane
+  c_fix_3d :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fix_accept && status[UST_VALID] && !fixes_data.planar);
+
   c_fix_planar :
   cover property (@(posedge clk) disable iff (!rst_n) fix_accept && fixes_data.planar);
+
+  c_fix_planar_above :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fix_accept && status[UST_VALID] && fixes_data.planar && !fixes_data.uz[31]
+      && fixes_data.uz[30:0] != '0);
+
+  c_fix_planar_below :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fix_accept && status[UST_VALID] && fixes_data.planar && fixes_data.uz[31]
+      && fixes_data.uz[30:0] != '0);
+
+  // Cover a reference element that does not take part
+  c_fix_reference_outside :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fix_accept && !fixes_data.mask[fixes_data.ref_ch]);
 
   c_jobs_stacked :
   cover property (@(posedge clk) disable iff (!rst_n) in_unwrap > COUNT_W'(1));
