@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL and the cover points of the checkers."""
+"""Line and branch coverage of every RTL file and the cover points of the checkers."""
 
 import argparse
 import collections
@@ -22,8 +22,17 @@ EXCLUDED = {
                               "its own index, and the detector unit test reads it back",
 }
 
+# Lines left out of the figures, by file and a pattern of the line's text, with the reason
+EXCLUDED_LINES = {
+}
+
 # Levee-USBL units that Levee-TDOA does not contain, by file name
 COMPANION_PREFIXES = ("lv_usbl_", "lv_cordic")
+
+# Shared units whose phase build is judged apart, because only Levee-USBL and the phase unit benches run it
+PHASE_FILES = ("rtl/lv_detect.sv", "rtl/lv_detect_update.sv", "rtl/lv_assoc.sv", "rtl/lv_assoc_job.sv",
+               "rtl/lv_assoc_queue.sv")
+PHASE_BLOCK = re.compile(r"^\s*if\s*\(PHASE\)\s*begin\s*:\s*(\w+)")
 COMPANION_LIST = ROOT / "rtl" / "lv_usbl_top.f"
 TDOA_LIST = ROOT / "rtl" / "lv_top.f"
 TDOA_CHECKERS = ROOT / "dv" / "checkers" / "tdoa.f"
@@ -35,6 +44,39 @@ MODULE = re.compile(r"^\s*module\s+(\w+)")
 # Cover points that no test reaches yet, each with the reason; their counts are still printed
 COVER_EXCLUDED = {
 }
+
+
+def phase_blocks(path):
+    # Find the generate blocks built only when PHASE is set, as name and first and last line
+    blocks = []
+    lines = path.read_text().splitlines()
+    for number, text in enumerate(lines, 1):
+        found = PHASE_BLOCK.match(text)
+        if not found:
+            continue
+        # Stop at the end that closes the block, before an else block on the same line
+        depth = 0
+        closed = False
+        for last in range(number, len(lines) + 1):
+            for word in re.findall(r"\b(begin|end)\b", lines[last - 1].split("//", 1)[0]):
+                depth += 1 if word == "begin" else -1
+                if depth == 0:
+                    closed = True
+                    break
+            if closed:
+                break
+        blocks.append((found.group(1), number, last))
+    return blocks
+
+
+def excluded_lines(path, relative):
+    # Give the numbers of the lines that an entry of EXCLUDED_LINES names
+    rules = EXCLUDED_LINES.get(relative, [])
+    if not rules:
+        return set()
+    texts = path.read_text().splitlines()
+    return {number for number, text in enumerate(texts, 1)
+            if any(re.search(pattern, text) for pattern, _ in rules)}
 
 
 def listed_files(path):
@@ -87,7 +129,7 @@ def read_cover_counts(files):
     return counts
 
 
-def report_covers(covers, counts, hits, judged):
+def report_covers(covers, counts, hits):
     # Print the count of every cover point and return those that fail
     print(f"{'checker':24s} {'cover point':32s} {'count':>10s}")
     missing = []
@@ -102,7 +144,7 @@ def report_covers(covers, counts, hits, judged):
         if hits is not None:
             print(f"    hit by {' '.join(sorted(hits.get((file_name, label), []))) or 'no test'}")
         hit += count > 0
-        if count == 0 and not (judged and label in COVER_EXCLUDED):
+        if count == 0 and f"{module}.{label}" not in COVER_EXCLUDED:
             missing.append(f"{module}.{label}")
     print(f"measured {hit} of {len(covers)} cover points hit")
     return missing
@@ -167,23 +209,60 @@ def percent(hit, count):
     return 100.0 * hit / count if count else 100.0
 
 
-def report_lines(title, rows):
-    # Print the lines and branches of a group of files and return the totals
+def figures(lines, branches, keep=None):
+    # Count the hit and all lines and branches, of the line numbers in keep when it is given
+    line_numbers = [number for number in lines if keep is None or number in keep]
+    branch_keys = [key for key in branches if keep is None or key[0] in keep]
+    return (sum(1 for number in line_numbers if lines[number] > 0), len(line_numbers),
+            sum(1 for key in branch_keys if branches[key] > 0), len(branch_keys))
+
+
+def meets(row):
+    _, line_hit, line_all, branch_hit, branch_all = row
+    return (percent(line_hit, line_all) >= TARGET_PERCENT and percent(branch_hit, branch_all) >= TARGET_PERCENT)
+
+
+def report_rows(title, rows):
+    # Print the lines and branches of a group, judge each row and return the totals and the rows below target
     total = [0, 0, 0, 0]
+    below = []
     print(title)
-    print(f"{'file':40s} {'lines':>14s} {'branches':>14s}")
-    for name, line_hit, line_all, branch_hit, branch_all in rows:
-        print(f"{str(name):40s} {percent(line_hit, line_all):6.1f}% {line_all:6d} "
-              f"{percent(branch_hit, branch_all):6.1f}% {branch_all:6d}")
+    print(f"{'file':48s} {'lines':>14s} {'branches':>14s}")
+    for row in rows:
+        name, line_hit, line_all, branch_hit, branch_all = row
+        verdict = "" if meets(row) else "  below target"
+        print(f"{str(name):48s} {percent(line_hit, line_all):6.1f}% {line_all:6d} "
+              f"{percent(branch_hit, branch_all):6.1f}% {branch_all:6d}{verdict}")
+        if verdict:
+            below.append(str(name))
         for index, value in enumerate((line_hit, line_all, branch_hit, branch_all)):
             total[index] += value
-    return total
+    print(f"measured line coverage {percent(total[0], total[1]):.1f}% of {total[1]} lines, "
+          f"branch coverage {percent(total[2], total[3]):.1f}% of {total[3]} branches "
+          f"(target {TARGET_PERCENT:.0f}% on every row)")
+    return total, below
+
+
+def print_uncovered(relative, lines, branches):
+    # List the lines and branches of one file that no test reached
+    path = (ROOT / relative).resolve()
+    texts = path.read_text().splitlines() if path.exists() else []
+    missed = sorted(number for number, hits in lines.get(path, {}).items() if hits == 0)
+    missed_branches = sorted(key for key, hits in branches.get(path, {}).items() if hits == 0)
+    print(f"uncovered in {relative}: {len(missed)} lines, {len(missed_branches)} branches")
+    for number in sorted(set(missed) | {key[0] for key in missed_branches}):
+        text = texts[number - 1].strip() if number <= len(texts) else ""
+        kinds = ("line " if number in missed else "") + " ".join(
+            f"branch {key[1]}.{key[2]}" for key in missed_branches if key[0] == number)
+        print(f"  {number:5d} {kinds:24s} {text}")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("build", type=pathlib.Path, help="coverage build folder")
     parser.add_argument("--by-test", action="store_true", help="name the tests that hit each cover point")
+    parser.add_argument("--uncovered", nargs="*", default=[], metavar="FILE",
+                        help="list the lines and branches of these RTL files that no test reached")
     args = parser.parse_args()
 
     # Check that make test left complete and current data
@@ -192,7 +271,7 @@ def main():
         print(f"coverage: no coverage data in {data}; run make test first")
         return 1
     if not TDOA_CHECKERS.exists():
-        print(f"coverage: {TDOA_CHECKERS.relative_to(ROOT)} is missing, so the judged cover points "
+        print(f"coverage: {TDOA_CHECKERS.relative_to(ROOT)} is missing, so the checkers of each top level "
               "are unknown")
         return 1
     files, problems = collect_data(data)
@@ -212,33 +291,58 @@ def main():
         print("coverage: merge failed")
         return 1
 
-    # Split the RTL into the judged files and the companion's own
+    # Judge every RTL file, the shared ones with the data of both top levels
     lines, branches = read_info(info)
     rtl = (ROOT / "rtl").resolve()
-    judged_rows, companion_rows = [], []
+    tdoa_rows, companion_rows, phase_rows = [], [], []
     for path in sorted(set(lines) | set(branches)):
         if rtl not in path.parents or "sim" in path.relative_to(rtl).parts:
             continue
-        if str(path.relative_to(ROOT)) in EXCLUDED:
+        relative = str(path.relative_to(ROOT))
+        if relative in EXCLUDED:
             continue
-        row = (path.relative_to(ROOT), sum(1 for hits in lines[path].values() if hits > 0),
-               len(lines[path]), sum(1 for hits in branches[path].values() if hits > 0),
-               len(branches[path]))
-        (companion_rows if is_companion(path) else judged_rows).append(row)
+        left_out = excluded_lines(path, relative)
+        kept = {number for number in lines[path]} | {key[0] for key in branches[path]}
+        kept -= left_out
+        row = (relative, *figures(lines[path], branches[path], kept))
+        (companion_rows if is_companion(path) else tdoa_rows).append(row)
+        if relative in PHASE_FILES:
+            for name, first, last in phase_blocks(path):
+                block = set(range(first, last + 1)) - left_out
+                phase_rows.append((f"{relative} {name} ({first}-{last})",
+                                   *figures(lines[path], branches[path], block)))
 
-    total = report_lines("Levee-TDOA RTL, shared units with the data of both top levels", judged_rows)
+    _, tdoa_below = report_rows("Levee-TDOA and shared RTL, with the data of both top levels", tdoa_rows)
+    _, companion_below = report_rows("Levee-USBL-only RTL", companion_rows)
+    seen = {row[0] for row in companion_rows}
+    unseen = []
+    for path in sorted(path for path in rtl.rglob("*.sv*") if is_companion(path.resolve())):
+        relative = str(path.relative_to(ROOT))
+        if relative not in seen and relative not in EXCLUDED and "sim" not in path.relative_to(rtl).parts:
+            print(f"{relative:48s} {'not in the data':>16s}")
+            unseen.append(relative)
+    _, phase_below = report_rows("Phase build of the shared units (PHASE generate blocks)", phase_rows)
+    for name in sorted(set(PHASE_FILES) - {row[0].split()[0] for row in phase_rows}):
+        print(f"{name:48s} {'no phase block in the data':>16s}")
+        unseen.append(name)
     for name, reason in EXCLUDED.items():
         print(f"excluded {name}: {reason}")
-    line_percent = percent(total[0], total[1])
-    branch_percent = percent(total[2], total[3])
-    print(f"measured line coverage {line_percent:.1f}% of {total[1]} lines, "
-          f"branch coverage {branch_percent:.1f}% of {total[3]} branches "
-          f"(target {TARGET_PERCENT:.0f}%)")
-    met = line_percent >= TARGET_PERCENT and branch_percent >= TARGET_PERCENT and total[1] > 0
-    print("coverage: line and branch target met" if met else "coverage: line and branch target not met")
+    for name, rules in EXCLUDED_LINES.items():
+        for pattern, reason in rules:
+            print(f"excluded lines of {name} matching {pattern!r}: {reason}")
+    below = tdoa_below + companion_below + phase_below
+    for name in below:
+        print(f"coverage: {name} is below {TARGET_PERCENT:.0f}% of lines or branches")
+    for name in unseen:
+        print(f"coverage: {name} has no data")
+    met = not below and not unseen and bool(tdoa_rows) and bool(companion_rows)
+    print("coverage: line and branch target met on every file" if met
+          else "coverage: line and branch target not met")
+    for relative in args.uncovered:
+        print_uncovered(relative, lines, branches)
 
-    # Count the cover points of both groups of checkers
-    judged_files = {path.name for path in listed_files(TDOA_CHECKERS)}
+    # Count the cover points of the checkers of both top levels
+    tdoa_files = {path.name for path in listed_files(TDOA_CHECKERS)}
     covers = declared_covers()
     counts = read_cover_counts(files)
     hits = None
@@ -248,38 +352,21 @@ def main():
             for key, count in read_cover_counts([path]).items():
                 if count:
                     hits.setdefault(key, []).append(path.parent.name)
-    judged_covers = [cover for cover in covers if cover[2] in judged_files]
+    missing = []
     print("cover points of the Levee-TDOA checkers", flush=True)
-    missing = report_covers(judged_covers, counts, hits, True)
+    missing += report_covers([cover for cover in covers if cover[2] in tdoa_files], counts, hits)
+    print("cover points of the Levee-USBL checkers", flush=True)
+    missing += report_covers([cover for cover in covers if cover[2] not in tdoa_files], counts, hits)
     for name in missing:
         print(f"coverage: cover point {name} never hit")
     for label, reason in COVER_EXCLUDED.items():
         print(f"excluded cover point {label}: {reason}")
-    covered = not missing and bool(judged_covers)
+    covered = not missing and bool(covers)
     if covered:
         excluded = f" but the {len(COVER_EXCLUDED)} excluded" if COVER_EXCLUDED else ""
         print(f"coverage: every cover point hit{excluded}")
     else:
         print("coverage: cover points missed")
-
-    # Print the companion's figures without judging them
-    print("coverage: the Levee-USBL-only RTL and cover points below are printed but not yet judged")
-    companion = report_lines("Levee-USBL-only RTL", companion_rows)
-    seen = {ROOT / row[0] for row in companion_rows}
-    for path in sorted(path for path in rtl.rglob("*.sv*") if is_companion(path.resolve())):
-        if path.resolve() not in seen and "sim" not in path.relative_to(rtl).parts:
-            print(f"{str(path.relative_to(ROOT)):40s} {'not in the data':>16s}")
-    if companion_rows:
-        print(f"measured line coverage {percent(companion[0], companion[1]):.1f}% of {companion[1]} "
-              f"lines, branch coverage {percent(companion[2], companion[3]):.1f}% of {companion[3]} "
-              "branches, not judged")
-    else:
-        print("no Levee-USBL-only RTL file in the data")
-    companion_covers = [cover for cover in covers if cover[2] not in judged_files]
-    print("cover points of the Levee-USBL-only checkers, not judged", flush=True)
-    unhit = report_covers(companion_covers, counts, hits, False)
-    if unhit:
-        print(f"coverage: {len(unhit)} Levee-USBL cover points not hit, not judged: {' '.join(unhit)}")
 
     if problems:
         print("coverage: failed, because the data of make test is incomplete or stale")
