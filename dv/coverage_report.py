@@ -22,6 +22,15 @@ EXCLUDED = {
                               "its own index, and the detector unit test reads it back",
 }
 
+# Levee-USBL files that hold no line or branch point, with the reason; any other file missing from
+# the data fails
+NO_POINTS = {
+    "rtl/lv_usbl_top.sv": "instances and interfaces only, no statement of its own",
+    "rtl/lv_usbl_pkg.sv": "a package of types and constants",
+    "rtl/if/lv_usbl_cfg_if.sv": "an interface of signals and modports",
+    "rtl/lv_cordic_table.svh": "a generated constant table, read as a parameter",
+}
+
 # Lines left out of the figures, by file and a pattern of the line's text, with the reason
 EXCLUDED_LINES = {
 }
@@ -318,7 +327,11 @@ def main():
     unseen = []
     for path in sorted(path for path in rtl.rglob("*.sv*") if is_companion(path.resolve())):
         relative = str(path.relative_to(ROOT))
-        if relative not in seen and relative not in EXCLUDED and "sim" not in path.relative_to(rtl).parts:
+        if relative in seen or relative in EXCLUDED or "sim" in path.relative_to(rtl).parts:
+            continue
+        if relative in NO_POINTS:
+            print(f"{relative:48s} no points: {NO_POINTS[relative]}")
+        else:
             print(f"{relative:48s} {'not in the data':>16s}")
             unseen.append(relative)
     _, phase_below = report_rows("Phase build of the shared units (PHASE generate blocks)", phase_rows)
