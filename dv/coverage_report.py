@@ -52,6 +52,10 @@ MODULE = re.compile(r"^\s*module\s+(\w+)")
 
 # Cover points that no test reaches yet, each with the reason; their counts are still printed
 COVER_EXCLUDED = {
+    "lv_usbl_regs_checker.c_record_held_by_sink":
+        "a record is held past its release cycle only when the last beat of the record before it leaves in "
+        "the cycle just before, and no case times two closes to that cycle; two pings of two codes whose "
+        "windows closed one frame apart did not reach it",
 }
 
 
