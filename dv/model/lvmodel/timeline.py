@@ -492,19 +492,21 @@ def apb_script(timeline, config, scene, frames):
         write(after, cases.REG_APERTURE, aperture)
 
     lines = segment_script(timeline, frames, setup, reset_reads, commit_writes, T_FIX)
+    return irq_lines(lines, timeline.definition.get("irq_checks"), timeline.segments, frames)
 
+
+def irq_lines(lines, settings, segments, frames):
     # Add the interrupt checks of a single-segment case
-    settings = timeline.definition.get("irq_checks")
-    if settings:
-        if len(timeline.segments) != 1:
-            raise ValueError("interrupt checks need a case without resets")
-        extra, problems = regmap.queue_lines(settings, timeline.segments[0], frames)
-        for text in problems:
-            print(f"case problem: {text}", flush=True)
-        if problems:
-            raise ValueError(f"{len(problems)} problems in the interrupt checks")
-        lines = regmap.merge_lines(lines, extra)
-    return lines
+    if not settings:
+        return lines
+    if len(segments) != 1:
+        raise ValueError("interrupt checks need a case without resets")
+    extra, problems = regmap.queue_lines(settings, segments[0], frames)
+    for text in problems:
+        print(f"case problem: {text}", flush=True)
+    if problems:
+        raise ValueError(f"{len(problems)} problems in the interrupt checks")
+    return regmap.merge_lines(lines, extra)
 
 
 def cut_beats(reset):
