@@ -530,10 +530,12 @@ def flat_geometry(blk, a, flat, zero):
     return blk.cmp("LE", scaled_det, zero, sticky_on=singular, name="singular"), trace
 
 
-def flat_minors(blk, a, flat):
-    # First entry, leading 2x2 minor and first entry times det of N - FLAT trace(N) I
+def flat_minors(blk, a, flat, extra=None):
+    # First entry, leading 2x2 minor and first entry times det of N - FLAT trace(N) I,
+    # with extra added to the trace when given
     trace = blk.add(blk.add(a[0, 0], a[1, 1]), a[2, 2], name="trace")
-    shift = blk.mul(trace, flat, name="flat_shift")
+    scale = trace if extra is None else blk.add(trace, extra, name="flat_scale")
+    shift = blk.mul(scale, flat, name="flat_shift")
     diag = [blk.sub(a[k, k], shift, name="shifted") for k in range(3)]
     minor01 = blk.fma(diag[0], diag[1], blk.mul(a[0, 1], a[0, 1]), neg_c=True, name="minor01")
     minor02 = blk.fma(diag[0], diag[2], blk.mul(a[0, 2], a[0, 2]), neg_c=True, name="minor02")

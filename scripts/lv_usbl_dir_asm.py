@@ -63,6 +63,82 @@ T_ABORT = asm.T_ABORT
 T_DIR_MAX = 1000
 PRESSURE_MARGIN = 3
 ALPHA = 0.0
+REFINE_PASSES = 2
+
+
+def pair_sum(blk, values, name):
+    while len(values) > 1:
+        values = [blk.add(values[k], values[k + 1], name=name) if k + 1 < len(values)
+                  else values[k] for k in range(0, len(values), 2)]
+    return values[0]
+
+
+def misfit(blk, c, e, x, name):
+    acc = blk.fma(c[0], x[0], e, neg_a=True, name=name)
+    acc = blk.fma(c[1], x[1], acc, neg_a=True, name=name)
+    return blk.fma(c[2], x[2], acc, neg_a=True, name=name)
+
+
+def centred_normal(blk, rows, count, inv_m, one, zero):
+    # Centre the rows on the mean of the elements that take part before any
+    # product, so N and g are rounded against their own trace. A row that is
+    # all zero is either absent or an element that takes part at the
+    # reference's place with F = 0 (the reference itself), and there are
+    # m - k of the latter, k being the rows with any nonzero entry.
+    weights = []
+    for row in rows:
+        size = blk.fma(row[2], row[2], blk.fma(row[1], row[1], blk.fma(
+            row[0], row[0], blk.mul(row["r"], row["r"], name="row_size"), name="row_size"),
+            name="row_size"), name="row_size")
+        present = blk.cmp("LT", zero, size, name="row_present")
+        row["w"] = blk.sel(present, one, zero, name="row_weight")
+        # Hold each test until the weight two rows back is out, so that at most
+        # two row predicates are live beside the mode
+        if len(weights) >= 2:
+            present.producer.after.append(weights[-2].producer)
+        weights.append(row["w"])
+    zero_rows = blk.sub(count, pair_sum(blk, weights, "rows"), name="zero_rows")
+    mean = [blk.mul(pair_sum(blk, [row[k] for row in rows], "col"), inv_m, name="mean")
+            for k in (0, 1, 2, "r")]
+    for row in rows:
+        row["c"] = [blk.fma(mean[k], row["w"], row[k], neg_a=True, name="centred")
+                    for k in range(3)]
+        row["rc"] = blk.fma(mean[3], row["w"], row["r"], neg_a=True, name="centred_r")
+    # Squared distance of the reference from the mean, which scales the rounding of the inputs
+    offset = blk.fma(mean[2], mean[2], blk.fma(mean[1], mean[1], blk.mul(mean[0], mean[0])),
+                     name="offset")
+
+    # The zero rows are at minus the mean, with range difference minus its mean
+    lead = [blk.mul(zero_rows, mean[k], name="zero_lead") for k in range(3)]
+    normal = {}
+    for k in range(3):
+        for l in range(k, 3):
+            acc = blk.mul(lead[k], mean[l], name="nrm")
+            for row in rows:
+                acc = blk.fma(row["c"][k], row["c"][l], acc, name="nrm")
+            normal[k, l] = normal[l, k] = acc
+    rhs = []
+    for k in range(3):
+        acc = blk.mul(lead[k], mean[3], name="rhs")
+        for row in rows:
+            acc = blk.fma(row["c"][k], row["rc"], acc, name="rhs")
+        rhs.append(acc)
+    zero_row = [blk.unary("NEG", mean[k], name="zero_row") for k in (0, 1, 2, 3)]
+    return normal, rhs, {"zero_row": zero_row, "lead": lead, "offset": offset}
+
+
+def centred_pull(blk, rows, x, centre):
+    # Centred J^T d for the misfit d of x, the zero rows included
+    zero_row, lead = centre["zero_row"], centre["lead"]
+    for row in rows:
+        row["d"] = misfit(blk, row["c"], row["rc"], x, "misfit")
+    zero_misfit = misfit(blk, zero_row[:3], zero_row[3], x, "zero_misfit")
+    pull = []
+    for k in range(3):
+        terms = [blk.mul(row["c"][k], row["d"], name="pull") for row in rows]
+        terms.append(blk.mul(lead[k], zero_misfit, neg_a=True, name="pull"))
+        pull.append(pair_sum(blk, terms, "pull"))
+    return pull
 
 
 def build_program():
@@ -92,10 +168,10 @@ def build_program():
         rows.append({0: blk.cvt("REL_X", j, name=f"bx{j}"), 1: blk.cvt("REL_Y", j, name=f"by{j}"),
                      2: blk.cvt("REL_Z", j, name=f"bz{j}"),
                      "r": blk.mul(wavelength, fine, name=f"r{j}")})
-    normal, rhs, _, _ = asm.weighted_normal(blk, rows, "r", inv_m, 3)
+    normal, rhs, centre = centred_normal(blk, rows, count, inv_m, one, zero)
 
     # Flatness test, the 2x2 form in planar mode where every z is 0
-    diag, minor01, scaled_det, _ = asm.flat_minors(blk, normal, flat)
+    diag, minor01, scaled_det, _ = asm.flat_minors(blk, normal, flat, extra=centre["offset"])
     third = blk.sel(planar, one, scaled_det, name="flat_third")
     singular = blk.cmp("LE", diag[0], zero, pin=PRED_SINGULAR, name="singular")
     singular = blk.cmp("LE", minor01, zero, sticky_on=singular, name="singular")
@@ -105,6 +181,22 @@ def build_program():
     mult, upper, inv_piv = asm.ldl_factor(blk, normal, 3, one)
     spatial = asm.ldl_solve(blk, rhs, mult, upper, inv_piv, n=3)
     flat_xy = asm.ldl_solve(blk, rhs[:2], mult, upper, inv_piv, n=2)
+    solution = [blk.sel(planar, flat_xy[0], spatial[0], name="x"),
+                blk.sel(planar, flat_xy[1], spatial[1], name="x"),
+                blk.sel(planar, zero, spatial[2], name="x")]
+
+    # Refine x against the rows. N and g are rounded to about 2**-24 of the
+    # trace, which moves x by about 2**-24 / f on a set of flatness f, and
+    # every pass multiplies that error by the same factor again.
+    for _ in range(REFINE_PASSES):
+        pull = centred_pull(blk, rows, solution, centre)
+        step3 = asm.ldl_solve(blk, pull, mult, upper, inv_piv, n=3)
+        step2 = asm.ldl_solve(blk, pull[:2], mult, upper, inv_piv, n=2)
+        solution = [blk.add(solution[0], blk.sel(planar, step2[0], step3[0]), name="x"),
+                    blk.add(solution[1], blk.sel(planar, step2[1], step3[1]), name="x"),
+                    blk.add(solution[2], blk.sel(planar, zero, step3[2]), name="x")]
+    spatial = solution
+    flat_xy = solution[:2]
 
     # 3D mode: normalize v
     norm_sq = blk.fma(spatial[2], spatial[2],
