@@ -360,7 +360,7 @@ unit-dir:
 	$(PYTHON) dv/unit/dir/dir_cases.py --out $(BUILD)/dir --verdict
 
 unit-dir-program:
-	$(PYTHON) dv/unit/dir/dir_program.py --arrays 4000 --jobs $(JOBS)
+	$(PYTHON) dv/unit/dir/dir_program.py --arrays 2000 --sweep 6 --jobs $(JOBS)
 
 # Levee-USBL limits study
 .PHONY: usbl-limits-study

@@ -85,8 +85,8 @@ def unwrap(times, phases, mask, trim_turns, cable_samples, rate):
 
 
 def solve(fine, mask, elements, speed, rate, planar=False, below=False, residual_limit=RESIDUAL_LIMIT,
-          norm_limit=NORM_LIMIT):
-    """Centred least-squares direction from F_i in cycles over the elements in mask."""
+          norm_limit=NORM_LIMIT, reference=None):
+    """Centred least-squares direction from F_i in cycles over the elements in mask, F against reference."""
     chosen = [ch for ch in range(len(fine)) if (mask >> ch) & 1]
     wavelength = speed / (rate * signal.SAMPLE_RATE)
     b = np.asarray([elements[ch] for ch in chosen], dtype=float).reshape(-1, 3)
@@ -101,12 +101,16 @@ def solve(fine, mask, elements, speed, rate, planar=False, below=False, residual
     db = b - b.mean(axis=0)
     dr = r - r.mean()
 
-    # Judge flatness by the smallest eigenvalue against the trace, in the plane for a planar array
+    # Judge flatness by the smallest eigenvalue against the trace and the reference's squared
+    # distance from the mean, in the plane for a planar array
     axes = 2 if planar else 3
     normal = db[:, :axes].T @ db[:, :axes]
     g = db[:, :axes].T @ dr
     eigenvalues = np.linalg.eigvalsh(normal)
-    if eigenvalues[0] <= FLAT * float(np.trace(normal)):
+    offset = 0.0
+    if reference is not None:
+        offset = float(np.sum((b.mean(axis=0) - np.asarray(elements[reference], dtype=float))[:axes] ** 2))
+    if eigenvalues[0] <= FLAT * (float(np.trace(normal)) + offset):
         out["singular"] = True
         return out
 
@@ -160,7 +164,8 @@ def ping_reference(entries, truth_entry, scene, config, bank):
         return None
     elements = [[value / usbl_source.ELEM_SCALE for value in entry] for entry in bank["elements"]]
     speed = bank["sound_speed"] / 65536.0
-    result.update(solve(result["fine"], result["mask"], elements, speed, rate, bank["planar"], bank["below"]))
+    result.update(solve(result["fine"], result["mask"], elements, speed, rate, bank["planar"], bank["below"],
+                        reference=result["ref_ch"]))
 
     # Judge against the echo's own path when every element took the echo
     paths = {entries[ch]["path"] for ch in range(len(entries)) if (result["mask"] >> ch) & 1}

@@ -58,6 +58,26 @@ def array_planar(rng, count=CHANNELS, least_flatness=2.0 ** -5):
             return points
 
 
+def array_flattened(rng, count, flatness, planar):
+    # A clear array with its thinnest axis squeezed to the given flatness, turned and moved
+    dims = 2 if planar else 3
+    while True:
+        base = array_planar(rng, count, 2.0 ** -4) if planar else array_3d(rng, count, 2.0 ** -4)
+        centred = base[:, :dims] - base[:, :dims].mean(axis=0)
+        moments, axes = np.linalg.eigh(centred.T @ centred)
+        along = centred @ axes
+        along[:, 0] *= math.sqrt(flatness * moments[1:].sum() / (moments[0] * (1.0 - flatness)))
+        points = np.zeros((count, 3))
+        if planar:
+            points[:, :2] = along @ axes.T @ rotation_z(rng.uniform(0, 2 * math.pi))[:2, :2].T
+            points[:, :2] += rng.uniform(-0.4, 0.4, 2)
+        else:
+            points = along @ axes.T @ rotation(rng).T + rng.uniform(-0.4, 0.4, 3)
+        spread = max(np.linalg.norm(a - b) for a in points for b in points)
+        if 0.1 <= spread <= 0.5:
+            return points
+
+
 def rotation(rng):
     q = rng.normal(size=4)
     q /= np.linalg.norm(q)

@@ -172,8 +172,23 @@ def flatness(points, dims=3):
     return float(np.linalg.eigvalsh(moments)[0]) / trace
 
 
+def solve_flatness(rows, dims=3):
+    # Smallest eigenvalue over the trace plus the squared distance of the
+    # origin (the reference element) from the mean, the quantity of the test
+    rows = np.asarray(rows, dtype=float)[:, :dims]
+    if len(rows) < 2:
+        return 0.0
+    mean = rows.mean(axis=0)
+    moments = (rows - mean).T @ (rows - mean)
+    scale = float(np.trace(moments) + mean @ mean)
+    if scale <= 0.0:
+        return 0.0
+    return float(np.linalg.eigvalsh(moments)[0]) / scale
+
+
 def float64_solve(job, config):
-    # The program's algorithm in float64 on the same inputs
+    # The program's algorithm in float64 on the same inputs, solved also when
+    # SINGULAR so that a set in the band can be compared either way
     bank = config["banks"][job["bank"]]
     planar = bool(bank["planar"])
     rows, ranges, wavelength = inputs(job, config)
@@ -186,10 +201,12 @@ def float64_solve(job, config):
     normal = centred[:, :dims].T @ centred[:, :dims]
     rhs = centred[:, :dims].T @ r_centred
     result["flatness"] = flatness(rows, dims)
-    result["singular"] = result["flatness"] <= assembler().CONSTS[1][1]
-    if result["singular"]:
+    result["solve_flatness"] = solve_flatness(rows, dims)
+    result["singular"] = result["solve_flatness"] <= assembler().CONSTS[1][1]
+    try:
+        x = np.linalg.solve(normal, rhs)
+    except np.linalg.LinAlgError:
         return result
-    x = np.linalg.solve(normal, rhs)
     if planar:
         radicand = 1.0 - x @ x
         uz = math.copysign(math.sqrt(max(radicand, 0.0)), -1.0 if bank["below"] else 1.0)

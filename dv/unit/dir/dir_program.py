@@ -16,10 +16,12 @@ import dir_model as model  # noqa: E402
 
 ANGLE_LIMIT = 0.05
 SOLVED_FLATNESS = 2.0 ** -17
-DIRECTION_FLATNESS = 2.0 ** -10
-SCOPES = (("flatness >= 2**-10", DIRECTION_FLATNESS),
-          ("2**-17 <= flatness < 2**-10", SOLVED_FLATNESS), ("flatness < 2**-17", 0.0))
+SINGULAR_FLATNESS = 2.0 ** -20
+SCOPES = (("phi >= 2**-10", 2.0 ** -10), ("2**-17 <= phi < 2**-10", SOLVED_FLATNESS),
+          ("2**-20 < phi < 2**-17", SINGULAR_FLATNESS * (1 + 2.0 ** -20)), ("phi <= 2**-20", 0.0))
 TILTS = 6
+SWEEP_STEPS = [0.5 * k for k in range(-40, -1)]
+MOST_FLATNESS = {False: 0.3, True: 0.45}
 
 
 def config_of(bank, carrier):
@@ -27,15 +29,34 @@ def config_of(bank, carrier):
             "residual_limit": cases.RESIDUAL_LIMIT, "norm_limit": cases.NORM_LIMIT}
 
 
-def job_of(bank, carrier, u, present):
+def job_of(bank, carrier, u, present, taking=None):
     group = {"banks": [bank, bank], "nco": cases.nco_word(carrier), "jobs": []}
     rng = np.random.default_rng(0)
-    cases.add_job(group, rng, "check", 0, u, present=present)
+    cases.add_job(group, rng, "check", 0, u, present=present, taking=taking)
     return group["jobs"][0]["job"]
 
 
+def judge(bank, carrier, u, present, taking, planar, label):
+    # Solve one noise-free job by the operation list and in float64
+    job = job_of(bank, carrier, u, present, taking)
+    config = config_of(bank, carrier)
+    entry = model.build_record(job, config)
+    reference = model.float64_solve(job, config)
+    names = model.status_names(entry["status"])
+    item = {"label": label, "planar": planar, "count": job["count"],
+            "masked": job["ref_ch"] not in taking, "flatness": reference.get("flatness", 0.0),
+            "phi": reference.get("solve_flatness", 0.0), "names": names,
+            "to_float64": math.inf, "to_truth": math.inf}
+    if "VALID" in names:
+        got = model.direction_of(entry)
+        item["to_truth"] = model.angle_deg(got, u)
+        if reference["u"] is not None:
+            item["to_float64"] = model.angle_deg(got, reference["u"])
+    return item
+
+
 def accuracy_one(seed, number):
-    # One random noise-free array and direction through the operation list
+    # One random noise-free array and direction
     rng = np.random.default_rng([seed, number])
     planar = number % 2 == 1
     count = int(rng.integers(3 if planar else 4, model.CHANNELS + 1))
@@ -45,22 +66,36 @@ def accuracy_one(seed, number):
         cases.array_3d(rng, least_flatness=0.0)
     bank = cases.make_bank(points, planar, below)
     present = sorted(rng.choice(model.CHANNELS, count, replace=False))
+    return judge(bank, carrier, cases.direction(rng, below), present, present, planar,
+                 f"array {number}")
+
+
+def sweep_one(seed, number):
+    # One array squeezed to a flatness of the sweep, the reference in or out of the mask
+    rng = np.random.default_rng([seed, 2, number])
+    planar = number % 2 == 1
+    masked = number % 4 >= 2
+    step = SWEEP_STEPS[(number // 4) % len(SWEEP_STEPS)]
+    flatness = min(2.0 ** step, MOST_FLATNESS[planar])
+    count = int(rng.integers(3 if planar else 4, model.CHANNELS + (0 if masked else 1)))
+    carrier = float(rng.uniform(18000.0, 32000.0))
+    below = bool(rng.integers(0, 2))
     u = cases.direction(rng, below)
-    job = job_of(bank, carrier, u, present)
-    config = config_of(bank, carrier)
-    entry = model.build_record(job, config)
-    reference = model.float64_solve(job, config)
-    names = model.status_names(entry["status"])
-    kept = np.array(bank["coords"], dtype=float)[present] / model.ELEM_ONE
-    flat = model.flatness(kept, 2 if planar else 3)
-    item = {"number": number, "planar": planar, "count": count, "flatness": flat,
-            "names": names, "to_float64": math.inf, "to_truth": math.inf}
-    if "VALID" in names:
-        got = model.direction_of(entry)
-        item["to_truth"] = model.angle_deg(got, u)
-        if reference["u"] is not None:
-            item["to_float64"] = model.angle_deg(got, reference["u"])
-    return item
+    points = np.zeros((model.CHANNELS, 3))
+    points[:count] = cases.array_flattened(rng, count, flatness, planar)
+    present = list(range(count))
+    if masked:
+        # Put the reference ahead of the array along u, both within 1 m of the origin
+        distance = float(rng.uniform(0.3, 1.5))
+        points[:count] += -0.5 * distance * u - points[:count].mean(axis=0)
+        points[count] = 0.5 * distance * u
+        if planar:
+            points[:, 2] = 0.0
+            points[count] *= 0.5 * distance / max(np.linalg.norm(points[count]), 1e-9)
+        present = list(range(count + 1))
+    bank = cases.make_bank(points, planar, below)
+    return judge(bank, carrier, u, present, list(range(count)), planar,
+                 f"sweep {number} at flatness 2**{step}")
 
 
 def rule_one(seed, number):
@@ -100,9 +135,17 @@ def rule_one(seed, number):
             "decisions": decisions}
 
 
-def _accuracy_chunk(args):
-    seed, numbers = args
+def _accuracy_chunk(seed, numbers):
     return [accuracy_one(seed, n) for n in numbers]
+
+
+def _sweep_chunk(seed, numbers):
+    return [sweep_one(seed, n) for n in numbers]
+
+
+def _run_chunk(args):
+    run, seed, numbers = args
+    return run(seed, numbers)
 
 
 def _rule_chunk(args):
@@ -127,54 +170,56 @@ def check_timing():
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--arrays", type=int, default=4000)
+    parser.add_argument("--arrays", type=int, default=2000)
+    parser.add_argument("--sweep", type=int, default=6, help="arrays per mode, reference kind and step")
     parser.add_argument("--sets", type=int, default=400)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--seed", type=int, default=5)
     args = parser.parse_args()
     failed = 0 if check_timing() else 1
 
-    # Accuracy against float64 over random arrays
-    chunks = [(args.seed, list(range(k, min(k + 200, args.arrays))))
+    # Accuracy against float64 over random arrays and the flatness sweep
+    chunks = [(_accuracy_chunk, args.seed, list(range(k, min(k + 200, args.arrays))))
               for k in range(0, args.arrays, 200)]
+    total_sweep = args.sweep * 4 * len(SWEEP_STEPS)
+    chunks += [(_sweep_chunk, args.seed, list(range(k, min(k + 200, total_sweep))))
+               for k in range(0, total_sweep, 200)]
     results = []
     with multiprocessing.Pool(max(1, args.jobs)) as pool:
-        for part in pool.imap(_accuracy_chunk, chunks):
+        for part in pool.imap(_run_chunk, chunks):
             results.extend(part)
-            print(f"dir_program: {len(results)} of {args.arrays} arrays", flush=True)
+            print(f"dir_program: {len(results)} of {args.arrays + total_sweep} arrays", flush=True)
     bins = {}
     for item in results:
-        scope = next(name for name, least in SCOPES if item["flatness"] >= least)
-        key = ("planar" if item["planar"] else "3D", scope)
+        scope = next(name for name, least in SCOPES if item["phi"] >= least)
+        group = "masked reference" if item["masked"] else "reference taking part"
+        key = ("planar" if item["planar"] else "3D", group, scope)
         entry = bins.setdefault(key, {"count": 0, "valid": 0, "worst": 0.0, "truth": 0.0,
-                                      "misses": 0, "singular": 0})
+                                      "singular": 0})
         entry["count"] += 1
         entry["singular"] += "SINGULAR" in item["names"]
+        problems = []
         if "VALID" in item["names"]:
             entry["valid"] += 1
             entry["worst"] = max(entry["worst"], item["to_float64"])
             entry["truth"] = max(entry["truth"], item["to_truth"])
-        problems = []
-        if item["flatness"] >= DIRECTION_FLATNESS and not item["to_float64"] <= ANGLE_LIMIT:
-            entry["misses"] += 1
-            problems.append(f"{item['to_float64']:.4f} deg from float64")
-        if item["flatness"] >= SOLVED_FLATNESS and "SINGULAR" in item["names"]:
-            problems.append("SINGULAR at flatness 2**-17 or more")
+            if not item["to_float64"] <= ANGLE_LIMIT:
+                problems.append(f"VALID {item['to_float64']:.4f} deg from float64")
+        if item["phi"] >= SOLVED_FLATNESS and "SINGULAR" in item["names"]:
+            problems.append("SINGULAR at phi 2**-17 or more")
+        if item["phi"] <= SINGULAR_FLATNESS and "SINGULAR" not in item["names"]:
+            problems.append("not SINGULAR at phi 2**-20 or less")
         if problems:
             failed += 1
-            print(f"dir_program: FAIL array {item['number']}, "
-                  f"{'planar' if item['planar'] else '3D'}, {item['count']} elements, flatness "
-                  f"{item['flatness']:.2e}: {', '.join(problems)}, status "
-                  f"{' '.join(item['names'])}", flush=True)
-    for mode in ("3D", "planar"):
-        for scope, _ in SCOPES:
-            entry = bins.get((mode, scope))
-            if entry is None:
-                continue
-            print(f"dir_program: {mode}, {scope}: {entry['count']} arrays, {entry['valid']} VALID, "
-                  f"{entry['singular']} SINGULAR, worst {entry['worst']:.5f} deg from float64 and "
-                  f"{entry['truth']:.5f} deg from the truth, {entry['misses']} beyond "
-                  f"{ANGLE_LIMIT} deg", flush=True)
+            print(f"dir_program: FAIL {item['label']}, {'planar' if item['planar'] else '3D'}, "
+                  f"{item['count']} elements, {group}, flatness {item['flatness']:.2e}, phi "
+                  f"{item['phi']:.2e}: {', '.join(problems)}, status {' '.join(item['names'])}",
+                  flush=True)
+    for key in sorted(bins):
+        entry = bins[key]
+        print(f"dir_program: {key[0]}, {key[1]}, {key[2]}: {entry['count']} arrays, "
+              f"{entry['valid']} VALID, {entry['singular']} SINGULAR, worst {entry['worst']:.5f} deg "
+              f"from float64 and {entry['truth']:.5f} deg from the truth", flush=True)
 
     # SINGULAR decision in every orientation
     chunks = [(args.seed, list(range(k, min(k + 50, args.sets)))) for k in range(0, args.sets, 50)]
