@@ -63,7 +63,7 @@ T_ABORT = asm.T_ABORT
 T_DIR_MAX = 1000
 PRESSURE_MARGIN = 3
 ALPHA = 0.0
-REFINE_PASSES = 2
+REFINE_PASSES = 3
 
 
 def pair_sum(blk, values, name):
