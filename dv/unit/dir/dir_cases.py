@@ -206,6 +206,17 @@ def build_groups(seed):
                     direction(rng, banks[k % 2]["below"]), expect="singular")
         groups.append(group)
 
+    # Planar banks that hold z coordinates, which planar mode must not read
+    banks = []
+    for below in (False, True):
+        points = array_planar(rng)
+        points[:, 2] = rng.uniform(-0.3, 0.3, CHANNELS)
+        banks.append(make_bank(points, True, below))
+    group = make_group("planar_z", banks, 25000.0)
+    for k in range(4):
+        add_job(group, rng, f"planar_z_{k}", k % 2, direction(rng, banks[k % 2]["below"]))
+    groups.append(group)
+
     # Clamped radicand: the sound speed register 4 % above the water's
     banks = [make_bank(array_planar(rng), True, False, SPEED * 1.04),
              make_bank(array_planar(rng), True, True, SPEED * 1.04)]
