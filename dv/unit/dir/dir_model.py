@@ -45,6 +45,19 @@ def document():
     return _DOCUMENT[0]
 
 
+def unrefined_document():
+    # The same program without its refinement passes, to measure the first solve
+    if len(_DOCUMENT) < 2:
+        module = assembler()
+        passes = module.REFINE_PASSES
+        module.REFINE_PASSES = 0
+        try:
+            _DOCUMENT.append(module.ops())
+        finally:
+            module.REFINE_PASSES = passes
+    return _DOCUMENT[1]
+
+
 def wrap32(value):
     return solver.wrap32(value)
 
@@ -97,8 +110,8 @@ def ext_source(job, config, doc):
     return value
 
 
-def run(job, config, trace=None):
-    doc = document()
+def run(job, config, trace=None, doc=None):
+    doc = doc or document()
     engine = solver.run_program(doc, ext_source(job, config, doc), trace=trace)
     out = {key: engine.regs[reg] for key, reg in doc["result_regs"].items()}
     out.update({key: bool(engine.preds[p]) for key, p in doc["preds"].items()})

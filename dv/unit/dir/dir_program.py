@@ -22,6 +22,7 @@ SCOPES = (("phi >= 2**-10", 2.0 ** -10), ("2**-17 <= phi < 2**-10", SOLVED_FLATN
 TILTS = 6
 SWEEP_STEPS = [0.5 * k for k in range(-40, -1)]
 MOST_FLATNESS = {False: 0.3, True: 0.45}
+EDGE_STEPS = (-19.25, -18.25)
 
 
 def config_of(bank, carrier):
@@ -36,7 +37,7 @@ def job_of(bank, carrier, u, present, taking=None):
     return group["jobs"][0]["job"]
 
 
-def judge(bank, carrier, u, present, taking, planar, label):
+def judge(bank, carrier, u, present, taking, planar, label, first=False):
     # Solve one noise-free job by the operation list and in float64
     job = job_of(bank, carrier, u, present, taking)
     config = config_of(bank, carrier)
@@ -52,6 +53,12 @@ def judge(bank, carrier, u, present, taking, planar, label):
         item["to_truth"] = model.angle_deg(got, u)
         if reference["u"] is not None:
             item["to_float64"] = model.angle_deg(got, reference["u"])
+            if first:
+                # Step the program without refinement on the same job
+                plain = model.run(job, config, doc=model.unrefined_document())
+                item["first"] = model.angle_deg(
+                    [model.solver.bits_to_float(plain[key]) for key in ("ux", "uy", "uz")],
+                    reference["u"])
     return item
 
 
@@ -73,9 +80,21 @@ def accuracy_one(seed, number):
 def sweep_one(seed, number):
     # One array squeezed to a flatness of the sweep, the reference in or out of the mask
     rng = np.random.default_rng([seed, 2, number])
-    planar = number % 2 == 1
-    masked = number % 4 >= 2
     step = SWEEP_STEPS[(number // 4) % len(SWEEP_STEPS)]
+    return squeezed(rng, number, step, f"sweep {number} at flatness 2**{step}")
+
+
+def edge_one(seed, number):
+    # One array just above the SINGULAR edge, where the first solve is furthest off
+    rng = np.random.default_rng([seed, 3, number])
+    step = float(rng.uniform(*EDGE_STEPS))
+    return squeezed(rng, number, step, f"edge {number} at flatness 2**{step:.2f}", first=True,
+                    masked=False)
+
+
+def squeezed(rng, number, step, label, first=False, masked=None):
+    planar = number % 2 == 1
+    masked = number % 4 >= 2 if masked is None else masked
     flatness = min(2.0 ** step, MOST_FLATNESS[planar])
     count = int(rng.integers(3 if planar else 4, model.CHANNELS + (0 if masked else 1)))
     carrier = float(rng.uniform(18000.0, 32000.0))
@@ -94,8 +113,7 @@ def sweep_one(seed, number):
             points[count] *= 0.5 * distance / max(np.linalg.norm(points[count]), 1e-9)
         present = list(range(count + 1))
     bank = cases.make_bank(points, planar, below)
-    return judge(bank, carrier, u, present, list(range(count)), planar,
-                 f"sweep {number} at flatness 2**{step}")
+    return judge(bank, carrier, u, present, list(range(count)), planar, label, first)
 
 
 def rule_one(seed, number):
@@ -143,6 +161,10 @@ def _sweep_chunk(seed, numbers):
     return [sweep_one(seed, n) for n in numbers]
 
 
+def _edge_chunk(seed, numbers):
+    return [edge_one(seed, n) for n in numbers]
+
+
 def _run_chunk(args):
     run, seed, numbers = args
     return run(seed, numbers)
@@ -172,6 +194,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--arrays", type=int, default=2000)
     parser.add_argument("--sweep", type=int, default=6, help="arrays per mode, reference kind and step")
+    parser.add_argument("--edge", type=int, default=200,
+                        help="arrays per mode just above the SINGULAR edge, the reference taking part")
     parser.add_argument("--sets", type=int, default=400)
     parser.add_argument("--jobs", type=int, default=1)
     parser.add_argument("--seed", type=int, default=5)
@@ -184,6 +208,10 @@ def main():
     total_sweep = args.sweep * 4 * len(SWEEP_STEPS)
     chunks += [(_sweep_chunk, args.seed, list(range(k, min(k + 200, total_sweep))))
                for k in range(0, total_sweep, 200)]
+    total_edge = args.edge * 2
+    chunks += [(_edge_chunk, args.seed, list(range(k, min(k + 200, total_edge))))
+               for k in range(0, total_edge, 200)]
+    total_sweep += total_edge
     results = []
     with multiprocessing.Pool(max(1, args.jobs)) as pool:
         for part in pool.imap(_run_chunk, chunks):
@@ -215,6 +243,10 @@ def main():
                   f"{item['count']} elements, {group}, flatness {item['flatness']:.2e}, phi "
                   f"{item['phi']:.2e}: {', '.join(problems)}, status {' '.join(item['names'])}",
                   flush=True)
+    firsts = [item["first"] for item in results if "first" in item]
+    if firsts:
+        print(f"dir_program: first solve without refinement on {len(firsts)} VALID sets just above "
+              f"the edge: worst {max(firsts):.3f} deg from float64", flush=True)
     for key in sorted(bins):
         entry = bins[key]
         print(f"dir_program: {key[0]}, {key[1]}, {key[2]}: {entry['count']} arrays, "
