@@ -331,3 +331,44 @@ RTL was written. The Levee-USBL cases are part of ``make test`` as
      - medium
      - The stated limit covers any path whose sidelobe reaches the direct peak, with the ``asin(s)`` phase bound and the time figures of the Levee-TDOA multipath study (datapath specification, Limits).
      - ``top_usbl_echo_63`` and ``top_usbl_echo_255`` against the float64 model; ``make usbl-limits-study``
+
+Direction solve on flat arrays
+------------------------------
+
+The change that made the direction solve accurate on flat arrays was reviewed
+before its RTL by one reviewer who had only the requirements and the changed
+plan. The reviewer found the algebra of the refinement, its convergence at
+every carrier, the behaviour under noise and a slipped integer, and the T_DIR
+and T_UFIX budgets to close, and reported the four faults below. The plan
+as reviewed refined in three passes without centring, and the rows give the
+fix as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - The pass count was sized from the worst errors of a few arrays per half octave. The worst product of flatness and first error allows a first error near 10 degrees at the lowest flatness that can be VALID, and by the plan's own law of the error after k passes going as the first error to the power k + 1, such a planar set would end at 0.052 degree after three passes.
+     - medium
+     - The rows are centred before N and g are formed, which lowers the first error, and the flatness test's reference-distance term keeps the least flat solved set at a solve flatness just above ``2**-19``. Three passes hold the target with a margin of four for a first error of up to 7 degrees. The program check searches 400 sets just above the edge and reports the worst first error (datapath specification, Direction solve).
+     - ``make unit-dir-program`` (edge search, flatness sweep)
+   * - D2
+     - Dropping the flatness condition of the direction target left the true-direction target on arrays that cannot meet it. A square of 7.08 cm side with one corner raised 0.553 mm (flatness ``2**-17``), at 32 kHz and 30 degrees off the axis, with 0.0004 cycle of F error on one element, gives a float64 direction 1.0 degree from the truth with VALID set.
+     - medium
+     - A test array must have a smallest centred moment of at least a quarter of the wavelength squared (interface specification, Targets), and the datapath specification (Limits, Flat arrays) gives the error as ``lambda_c dF / sqrt(lambda_min)``. Flatter arrays are held only to the float64 solve of the same F.
+     - ``make unit-dir-program`` (every VALID direction against float64); ``top_usbl_flat_3d``
+   * - D3
+     - The plan said that the float64 solve of the same quantized inputs is within 0.011 degree of the truth down to the SINGULAR threshold. Four planar elements spanning 10 cm with the middle two 0.077 mm off the line (flatness ``2**-19``), at 32 kHz, give 0.032 degree from the rounding of F to ``2**-20`` cycle alone.
+     - low
+     - The specification gives the effect of the rounding of F as part of the flat-array limit, with the figure measured by the program check, and the test-array condition of D2 keeps it negligible on test arrays.
+     - ``make unit-dir-program`` (worst VALID direction against the truth)
+   * - D4
+     - The plan did not say what x_z is in planar mode. With every z at 0 the 3x3 path divides by a zero pivot, so a misfit that took its x_z would be NaN and every planar record NONFINITE. With z held in the bank, a finite x_z would bias the misfit without a flag.
+     - low
+     - In planar mode x_z and the step's z are selected to 0 before the misfit, and REL_Z loads 0 (datapath specification, Direction solve, steps 6 and 7).
+     - ``make unit-dir`` (planar jobs with every z at 0, and jobs on planar banks that hold z coordinates)

@@ -220,7 +220,7 @@ window, even when its bit is clear in the element mask.
 bit    name                meaning
 =====  ==================  ===================================================================
 0      VALID               the direction fields hold a solution
-1      SINGULAR            the elements that take part are coplanar (3D) or collinear (planar), or nearly so
+1      SINGULAR            the elements that take part are coplanar (3D) or collinear (planar), or nearly so for their spread and the reference element's distance
 2      CLAMPED             planar mode: u_x**2 + u_y**2 exceeded 1 and u_z was set to 0
 3      FEW                 fewer than 4 (3D) or 3 (planar) elements take part
 4      RESIDUAL            rho exceeds RESIDUAL_LIMIT, or in 3D mode ``| |v| - 1 |`` exceeds NORM_LIMIT
@@ -255,12 +255,16 @@ Targets
 The block is held to the targets below for noise-free band-limited pings of a
 distant source, carriers of 18 to 32 kHz, directions within 60 degrees of the
 array axis (+z) and test arrays of 10 cm aperture or more, in 3D and in planar
-mode, unless a row says otherwise. The truth is the plane wave that the
-testbench's source sends. Each target holds at every carrier and code length
-that the block supports. The limits under which they do not hold (Doppler,
-paths whose sidelobe reaches the direct peak, hard-switched pings, near
-sources, and slips on an element of leverage near 1) are given in the section
-Limits of the Levee-USBL datapath specification.
+mode, unless a row says otherwise. A test array must also span at least half a
+carrier wavelength across its thinnest direction, in the sense that the
+smallest eigenvalue of its centred moment matrix N (see the section Direction
+solve of the Levee-USBL datapath specification) is at least a quarter of the
+wavelength squared. The truth is the plane wave that the testbench's source
+sends. Each target holds at every carrier and code length that the block
+supports. The limits under which they do not hold (Doppler, paths whose
+sidelobe reaches the direct peak, hard-switched pings, near sources, slips on
+an element of leverage near 1, and arrays flatter than a test array) are given
+in the section Limits of the Levee-USBL datapath specification.
 
 =======================  ===============================================================================
 use                      acceptance
@@ -274,7 +278,7 @@ degenerate arrays        a coplanar set in 3D mode and a collinear set in planar
 slipped integer          a one-cycle error forced on any one element of a redundant array, one that stays solvable with any single element removed, is flagged
 =======================  ===============================================================================
 
-The direction target needs an array whose flatness (see the section Direction
-solve of the datapath specification) is at least 2**-10. Arrays between the
-SINGULAR threshold and that flatness are solved, but binary32 rounding can
-then move u by more than 0.05 degree with no status bit.
+On every array, however flat, a VALID direction is within 0.05 degree of a
+float64 solve of the same F by the same algorithm. The flatness at which
+SINGULAR is set, and the band in which it can go either way, are given in the
+section Direction solve of the Levee-USBL datapath specification.
