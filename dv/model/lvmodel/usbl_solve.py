@@ -146,8 +146,8 @@ def default_limits():
     return {"residual": RESIDUAL_LIMIT_DEFAULT, "norm": NORM_LIMIT_DEFAULT}
 
 
-def solve_binary32(job, bank, nco_fword, limits=None):
-    document = operation_list()
+def solve_binary32(job, bank, nco_fword, limits=None, document=None):
+    document = document or operation_list()
     engine = solver.run_program(document, ext_source(job, bank, nco_fword, limits or default_limits(), document))
     out = {key: engine.regs[register] for key, register in document["result_regs"].items()}
     out["preds"] = {key: bool(engine.preds[index]) for key, index in document["preds"].items()}

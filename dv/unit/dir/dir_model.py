@@ -29,6 +29,22 @@ assembler = usbl_solve.assembler
 document = usbl_solve.operation_list
 
 
+_UNREFINED = []
+
+
+def unrefined_document():
+    # The same program without its refinement passes, to measure the first solve
+    if not _UNREFINED:
+        module = assembler()
+        passes = module.REFINE_PASSES
+        module.REFINE_PASSES = 0
+        try:
+            _UNREFINED.append(module.ops())
+        finally:
+            module.REFINE_PASSES = passes
+    return _UNREFINED[0]
+
+
 def wrap32(value):
     return solver.wrap32(value)
 
@@ -46,8 +62,8 @@ def solve_inputs(job, config):
     return shadow, config["nco"], limits
 
 
-def run(job, config):
-    solved = usbl_solve.solve_binary32(job, *solve_inputs(job, config))
+def run(job, config, doc=None):
+    solved = usbl_solve.solve_binary32(job, *solve_inputs(job, config), document=doc)
     out = {key: value for key, value in solved.items() if key != "preds"}
     out.update(solved["preds"])
     return out
@@ -111,8 +127,23 @@ def flatness(points, dims=3):
     return float(np.linalg.eigvalsh(moments)[0]) / trace
 
 
+def solve_flatness(rows, dims=3):
+    # Smallest eigenvalue over the trace plus the squared distance of the
+    # origin (the reference element) from the mean, the quantity of the test
+    rows = np.asarray(rows, dtype=float)[:, :dims]
+    if len(rows) < 2:
+        return 0.0
+    mean = rows.mean(axis=0)
+    moments = (rows - mean).T @ (rows - mean)
+    scale = float(np.trace(moments) + mean @ mean)
+    if scale <= 0.0:
+        return 0.0
+    return float(np.linalg.eigvalsh(moments)[0]) / scale
+
+
 def float64_solve(job, config):
-    # The program's algorithm in float64 on the same inputs
+    # The program's algorithm in float64 on the same inputs, solved also when
+    # SINGULAR so that a set in the band can be compared either way
     bank = config["banks"][job["bank"]]
     planar = bool(bank["planar"])
     rows, ranges, wavelength = inputs(job, config)
@@ -125,10 +156,12 @@ def float64_solve(job, config):
     normal = centred[:, :dims].T @ centred[:, :dims]
     rhs = centred[:, :dims].T @ r_centred
     result["flatness"] = flatness(rows, dims)
-    result["singular"] = result["flatness"] <= assembler().CONSTS[1][1]
-    if result["singular"]:
+    result["solve_flatness"] = solve_flatness(rows, dims)
+    result["singular"] = result["solve_flatness"] <= assembler().CONSTS[1][1]
+    try:
+        x = np.linalg.solve(normal, rhs)
+    except np.linalg.LinAlgError:
         return result
-    x = np.linalg.solve(normal, rhs)
     if planar:
         radicand = 1.0 - x @ x
         uz = math.copysign(math.sqrt(max(radicand, 0.0)), -1.0 if bank["below"] else 1.0)
