@@ -1,4 +1,4 @@
-# Direction solve latency: the record is offered exactly T_DIR (411) cycles
+# Direction solve latency: the record is offered exactly T_DIR (878) cycles
 # after a job is accepted, T_ABORT (16) for an ABORTED job, one job at a time,
 # at N_CH = 2. The record also carries close_cycle + T_UFIX as its release
 # cycle and LATE exactly when the queue refused its first offer. The engine
