@@ -19,14 +19,14 @@ set keep_units $units
 # Read the libraries and the design
 source [file join [file dirname [info script]] read_design.tcl]
 
-say "synthesizing with the units kept: $units"
+say "synthesizing with the units kept: $keep_units"
 read_sdc $sdc_file
 file mkdir $out_dir
 synthesize -effort medium -stages $out_dir/stages
 
 # Write the netlist and reports
 say "writing the netlist and reports to $out_dir"
-write_netlist $out_dir/lv_top.v
+write_netlist $out_dir/$top.v
 report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
 report_checks -path_count 10 > $out_dir/paths.txt

@@ -5,8 +5,9 @@ set -euo pipefail
 platform=$1
 pnr_dir=$(realpath "$2")
 file_list=$3
-shift 3
-units="ingest ddc corr detect assoc fpe solve regs"
+top=$4
+units=$5
+shift 5
 lib_dir=$platform/lib/NLDM
 macro_libs="$lib_dir/fakeram7_2048x39.lib $lib_dir/fakeram7_64x256.lib $lib_dir/fakeregfile_128x64.lib"
 failed=0
@@ -21,7 +22,7 @@ done
 for unit in "$@"; do
   work=$pnr_dir/proof/$unit
   routed=$pnr_dir/flow/$unit/results/asap7/lv_$unit/base/6_final.v
-  if [[ ! -f $routed || ! -f $pnr_dir/units/lv_top.v ]]; then
+  if [[ ! -f $routed || ! -f $pnr_dir/units/$top.v ]]; then
     echo "equivalence: lv_$unit: missing $routed or the split top level"
     failed=1
     continue
@@ -32,18 +33,28 @@ for unit in "$@"; do
   rm -rf "$work"
   mkdir -p "$work/in"
   cp -al "$pnr_dir/synth/stages" "$work/in/stages"
-  cat "$pnr_dir/units/lv_top.v" "$routed" > "$work/in/lv_top_net.v"
+  # Take a unit that holds the routed one (the detector around its CORDIC)
+  # from the synthesis rather than boxing it, so that the proof reaches it
+  parents=()
+  parent_netlists=()
+  for other in $units; do
+    if [[ $other != "$unit" ]] && grep -q "^ *lv_$unit " "$pnr_dir/units/lv_$other.v"; then
+      parents+=("$other")
+      parent_netlists+=("$pnr_dir/units/lv_$other.v")
+    fi
+  done
+  cat "$pnr_dir/units/$top.v" "${parent_netlists[@]}" "$routed" > "$work/in/${top}_net.v"
 
-  # Write the reference of lv_top from the RTL with the other units as boxes
+  # Write the reference of the top from the RTL with the other units as boxes
   echo "equivalence: lv_$unit: writing the reference with the other units boxed"
   boxes=()
   for other in $units; do
-    if [[ $other != "$unit" ]]; then
+    if [[ $other != "$unit" && " ${parents[*]} " != *" $other "* ]]; then
       boxes+=(--blackbox "lv_$other")
     fi
   done
-  gatesyn ref --top lv_top $(for lib in $macro_libs; do echo --lib "$lib"; done) "${boxes[@]}" \
-    -o "$work/in/lv_top_ref.v" --findings "$work/in/lv_top_ref.found" -f "$file_list" \
+  gatesyn ref --top "$top" $(for lib in $macro_libs; do echo --lib "$lib"; done) "${boxes[@]}" \
+    -o "$work/in/${top}_ref.v" --findings "$work/in/${top}_ref.found" -f "$file_list" \
     > "$work/reference.log" 2>&1 || {
     echo "equivalence: lv_$unit: the reference was not written, see $work/reference.log"
     failed=1
@@ -52,10 +63,10 @@ for unit in "$@"; do
 
   cat > "$work/job.yaml" <<JOB
 input_paths:
-  - ['in/lv_top_ref.v', 'in/lv_top_ref.v.boxes']
-  - ['in/lv_top_net.v', 'in/lv_top_ref.v.boxes']
-verilog_design1_top: 'lv_top'
-verilog_design2_top: 'lv_top'
+  - ['in/${top}_ref.v', 'in/${top}_ref.v.boxes']
+  - ['in/${top}_net.v', 'in/${top}_ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [$libs]
 mode: replace
 golden_x: free
@@ -69,7 +80,7 @@ log_file: 'eqcheck.log'
 JOB
 
   # Prove, and pass on exit 0 alone
-  echo "equivalence: lv_$unit: proving the routed unit inside lv_top"
+  echo "equivalence: lv_$unit: proving the routed unit inside $top"
   set +e
   (cd "$work" && eqcheck --config job.yaml > run.log 2>&1)
   status=$?

@@ -16,7 +16,7 @@ SYNTH_CMD = SYNTH_TOP=$(TOP) $(SYNTH_TOOL) tools/synth.tcl $(SYNTH_PLATFORM) $(S
 	$(SYNTH_SDC) $(SYNTH_DIR) $(JOBS) $(SYNTH_EFFORT)
 
 # Layout synthesis, with each unit kept as a module of its own
-PNR_SYNTH_CMD = $(SYNTH_TOOL) tools/pnr_synth.tcl $(SYNTH_PLATFORM) $(RTL_F) $(SYNTH_SDC) \
+PNR_SYNTH_CMD = SYNTH_TOP=$(TOP) $(SYNTH_TOOL) tools/pnr_synth.tcl $(SYNTH_PLATFORM) $(SYNTH_RTL_F) $(SYNTH_SDC) \
 	$(PNR_DIR)/synth $(JOBS) "$(addprefix lv_,$(PNR_ALL_UNITS))"
 
 # Place and route under OpenROAD-flow-scripts
@@ -25,11 +25,13 @@ PNR_FLOW_VARS = OPENROAD_EXE=$(or $(shell command -v $(PNR_TOOL)),$(error $(PNR_
 
 # Equivalence of each routed unit inside the top level, with the other units
 # compared at their ports
-EQ_CMD = tools/prove_routed.sh $(SYNTH_PLATFORM) $(PNR_DIR) $(RTL_F)
+EQ_CMD = tools/prove_routed.sh $(SYNTH_PLATFORM) $(PNR_DIR) $(SYNTH_RTL_F) $(TOP) "$(PNR_ALL_UNITS)"
 
-# Gate netlist from unknown state in the four-state simulator
+# Gate netlist runs in the four-state simulator, with the defines of the top
+# that the netlist target names
 SIM4_TOOL := poppy
-NETLIST_RESET_CMD = $(SIM4_TOOL) sim -nospecify --top lv_reset_tb --seed 1 --build-threads $(JOBS) \
-	$(NETLIST_SOURCES) syn/netlist/lv_reset_tb.sv
-NETLIST_TEST_CMD = $(SIM4_TOOL) sim -nospecify --top lv_tb --seed 1 --build-threads $(JOBS) \
-	$(NETLIST_SOURCES) $(NETLIST_TB_FILES) +case=$(NETLIST_DIR)/cases/$(NETLIST_CASE)
+NETLIST_SIM = $(SIM4_TOOL) sim -nospecify --seed 1 --build-threads $(JOBS) \
+	$(addprefix +define+,$(NETLIST_DEFINES_$*))
+NETLIST_RESET_CMD = $(NETLIST_SIM) --top lv_reset_tb $(NETLIST_SOURCES) syn/netlist/lv_reset_tb.sv
+NETLIST_TEST_CMD = $(NETLIST_SIM) --top lv_tb $(NETLIST_SOURCES) $(NETLIST_TB_FILES) \
+	+case=$(NETLIST_DIR)/cases/$(NETLIST_CASE_$*)
