@@ -225,13 +225,21 @@ unit-assoc-full unit-assoc-proof: unit-assoc-%:
 	$(BUILD)/assoc/$*/Vtb +verilator+rand+reset+2 \
 		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/assoc_$*.dat)
 
-# Layout of each unit at full size
-PNR_DIR := $(BUILD)/pnr
-PNR_ALL_UNITS := ingest ddc corr detect assoc fpe solve regs
+# Layout of each unit of TOP at full size
+PNR_DIR = $(BUILD)/pnr/$(TOP)
+PNR_TDOA_UNITS := ingest ddc corr detect assoc fpe solve regs
+PNR_USBL_UNITS := ingest ddc corr cordic detect assoc usbl_unwrap fpe usbl_dir usbl_regs
+PNR_ALL_UNITS = $(if $(filter $(USBL_TOP),$(TOP)),$(PNR_USBL_UNITS),$(PNR_TDOA_UNITS))
 PNR_UNITS ?= $(PNR_ALL_UNITS)
 PNR_CORES ?= 4
+PNR_TARGETS := $(addprefix pnr-,$(sort $(PNR_TDOA_UNITS) $(PNR_USBL_UNITS)))
 
-.PHONY: pnr pnr-synth pnr-check pnr-equivalence $(addprefix pnr-,$(PNR_ALL_UNITS))
+# Units laid out first and placed as blocks inside another unit, which also
+# get the abstract views that the other unit reads
+PNR_BLOCKS_detect = $(if $(filter $(USBL_TOP),$(TOP)),cordic)
+PNR_BLOCK_UNITS = $(foreach unit,$(PNR_ALL_UNITS),$(PNR_BLOCKS_$(unit)))
+
+.PHONY: pnr pnr-synth pnr-check pnr-equivalence $(PNR_TARGETS)
 
 pnr: pnr-synth
 	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || exit 1; done
@@ -243,17 +251,18 @@ pnr-synth:
 	@echo "pnr: synthesizing $(TOP) with its units kept"
 	@rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
 	$(PNR_SYNTH_CMD) > $(PNR_DIR)/synth/synth.log 2>&1 || (tail -20 $(PNR_DIR)/synth/synth.log; exit 1)
-	$(PYTHON) syn/split_netlist.py $(PNR_DIR)/synth/lv_top.v $(PNR_DIR)/units $(TOP) \
+	$(PYTHON) syn/split_netlist.py $(PNR_DIR)/synth/$(TOP).v $(PNR_DIR)/units $(TOP) \
 		$(addprefix lv_,$(PNR_ALL_UNITS))
 
 # Place and route one unit from the split netlist
-$(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%:
+$(PNR_TARGETS): pnr-%:
 	@echo "pnr: placing and routing lv_$* on $(PNR_CORES) cores"
 	@rm -rf $(PNR_DIR)/flow/$* && mkdir -p $(PNR_DIR)/flow/$*
 	$(MAKE) --no-print-directory -C $(PNR_DIR)/flow/$* -f $(FLOW_HOME)/Makefile \
 		DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$* UNIT_NETLIST_DIR=$(abspath $(PNR_DIR)/units) \
 		WORK_HOME=$(abspath $(PNR_DIR)/flow/$*) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS) \
-		> $(PNR_DIR)/flow/$*/flow.log 2>&1 || (tail -30 $(PNR_DIR)/flow/$*/flow.log; exit 1)
+		UNIT_BLOCKS="$(PNR_BLOCKS_$*)" UNIT_FLOW_DIR=$(abspath $(PNR_DIR)/flow) \
+		$(if $(filter $*,$(PNR_BLOCK_UNITS)),all generate_abstract) > $(PNR_DIR)/flow/$*/flow.log 2>&1 || (tail -30 $(PNR_DIR)/flow/$*/flow.log; exit 1)
 	@echo "pnr: lv_$* routed"
 
 # Read the sign-off figures of every unit laid out
@@ -264,39 +273,61 @@ pnr-check:
 pnr-equivalence:
 	$(EQ_CMD) $(PNR_UNITS)
 
-# Synthesized full-size netlist with the cell models of the platform, under
-# a wrapper that takes the parameters of lv_top
-NETLIST := $(PNR_DIR)/synth/lv_top.v
+# Synthesized full-size netlists of both tops with the cell models of the
+# platform, each under a wrapper that takes the parameters of its top. The
+# netlist targets run on both, and each recipe below names its top by $*.
 NETLIST_DIR := $(BUILD)/netlist
-NETLIST_GATES := $(NETLIST_DIR)/lv_top_gates.v
+NETLIST_TOPS := lv_top $(USBL_TOP)
 CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
 	asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v asap7sc7p5t_OA_RVT_TT_201020.v \
 	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
-NETLIST_SOURCES = rtl/lv_pkg.sv $(MACRO_MODELS) $(CELL_MODELS) $(NETLIST_GATES) syn/netlist/lv_top.sv
-NETLIST_TB_FILES = $(filter-out dv/tb/lv_tb_monitor.sv dv/tb/lv_tb_trace.sv dv/tb/lv_tb_queue.sv,$(TB_FILES)) \
+NETLIST_SOURCES = rtl/lv_pkg.sv $(NETLIST_PKGS_$*) $(MACRO_MODELS) $(CELL_MODELS) $(NETLIST_DIR)/$*_gates.v \
+	syn/netlist/lv_gates_wrapper.sv
+NETLIST_TB_FILES = $(filter-out dv/tb/%monitor.sv dv/tb/lv_tb_trace.sv dv/tb/lv_tb_queue.sv,$(NETLIST_TB_$*)) \
 	syn/netlist/lv_tb_monitor.sv
+
+# Case, model and testbench of each top
 NETLIST_CASE ?= netlist_ping
+USBL_NETLIST_CASE ?= usbl_ping_3d
+NETLIST_CASE_lv_top = $(NETLIST_CASE)
+NETLIST_CASE_$(USBL_TOP) = $(USBL_NETLIST_CASE)
+NETLIST_MODEL_lv_top := cases
+NETLIST_MODEL_$(USBL_TOP) := usbl_cases
+NETLIST_CHECK_lv_top := check
+NETLIST_CHECK_$(USBL_TOP) := usbl_check
+NETLIST_PKGS_$(USBL_TOP) := rtl/lv_usbl_pkg.sv
+NETLIST_TB_lv_top = $(TB_FILES)
+NETLIST_TB_$(USBL_TOP) = $(filter-out +%,$(shell cat dv/tb/lv_usbl_tb.f))
+NETLIST_DEFINES_$(USBL_TOP) := LV_USBL_TB
 
-.PHONY: netlist-test netlist-reset
+.PHONY: netlist-test netlist-reset $(addprefix netlist-test-,$(NETLIST_TOPS)) \
+	$(addprefix netlist-reset-,$(NETLIST_TOPS))
 
-$(NETLIST):
-	$(MAKE) --no-print-directory pnr-synth
+# Rename each top of the layout synthesis for its wrapper
+$(foreach top,$(NETLIST_TOPS),$(eval $(NETLIST_DIR)/$(top)_gates.v: $(BUILD)/pnr/$(top)/synth/$(top).v))
 
-$(NETLIST_GATES): $(NETLIST)
+$(NETLIST_DIR)/%_gates.v:
 	@mkdir -p $(NETLIST_DIR)
-	sed 's/^module lv_top(/module lv_top_gates(/' $< > $@
+	sed 's/^module $*(/module $*_gates(/' $^ > $@
+
+$(foreach top,$(NETLIST_TOPS),$(BUILD)/pnr/$(top)/synth/$(top).v):
+	$(MAKE) --no-print-directory pnr-synth TOP=$(notdir $(basename $@))
+
+netlist-test: $(addprefix netlist-test-,$(NETLIST_TOPS))
+netlist-reset: $(addprefix netlist-reset-,$(NETLIST_TOPS))
 
 # Replay one top-level case on the netlist and check it with the model
-netlist-test: $(NETLIST_GATES)
-	@echo "netlist-test: writing $(NETLIST_CASE)"
-	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.cases --case $(NETLIST_CASE) --out $(NETLIST_DIR)/cases/$(NETLIST_CASE)
-	@echo "netlist-test: running $(NETLIST_CASE) on the netlist"
+$(addprefix netlist-test-,$(NETLIST_TOPS)): netlist-test-%: $(NETLIST_DIR)/%_gates.v
+	@echo "netlist-test: writing $(NETLIST_CASE_$*) for $*"
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.$(NETLIST_MODEL_$*) --case $(NETLIST_CASE_$*) \
+		--out $(NETLIST_DIR)/cases/$(NETLIST_CASE_$*)
+	@echo "netlist-test: running $(NETLIST_CASE_$*) on the $* netlist"
 	$(NETLIST_TEST_CMD)
-	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.check --netlist $(NETLIST_DIR)/cases/$(NETLIST_CASE)
+	PYTHONPATH=dv/model $(PYTHON) -m lvmodel.$(NETLIST_CHECK_$*) --netlist $(NETLIST_DIR)/cases/$(NETLIST_CASE_$*)
 
 # Start the netlist from unknown state and check its control outputs
-netlist-reset: $(NETLIST_GATES)
-	@echo "netlist-reset: four-state run of the netlist from unknown state"
+$(addprefix netlist-reset-,$(NETLIST_TOPS)): netlist-reset-%: $(NETLIST_DIR)/%_gates.v
+	@echo "netlist-reset: four-state run of the $* netlist from unknown state"
 	$(NETLIST_RESET_CMD)
 
 # CORDIC phase unit

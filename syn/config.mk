@@ -45,20 +45,33 @@ ifneq ($(filter corr detect,$(UNIT)),)
 export CORE_UTILIZATION = 35
 endif
 
-# Let the ports of the solver and the register block take every track of
-# the edge, because their geometry and configuration ports (2,827 and 6,809)
-# outnumber the positions left at the default spacing of two tracks.
-ifneq ($(filter solve regs,$(UNIT)),)
+# Let the ports of the solvers and the register blocks take every track of
+# the edge, because their geometry and configuration ports (2,827 and 6,809 in
+# Levee-TDOA, 2,887 and 7,222 in Levee-USBL) outnumber the positions left at
+# the default spacing of two tracks.
+ifneq ($(filter solve regs usbl_dir usbl_regs,$(UNIT)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
-# Widen the register block's die as well, to bring its edge near the length
-# that its ports need.
-ifeq ($(UNIT),regs)
+# Widen the register blocks' dies as well, to bring their edges near the
+# length that their ports need.
+ifneq ($(filter regs usbl_regs,$(UNIT)),)
 export CORE_UTILIZATION = 35
 endif
 
 # Place the DDC's four history RAMs by hand, away from the supply straps.
 ifeq ($(UNIT),ddc)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)ddc_macros.tcl
+endif
+
+# Place the blocks laid out before this unit (UNIT_BLOCKS, from UNIT_FLOW_DIR)
+# as macros. The CORDIC of the detector's phase build is one, because the
+# detector with it holds more than the 40,000 cells laid out whole.
+block_files = $(foreach block,$(UNIT_BLOCKS), \
+	$(UNIT_FLOW_DIR)/$(block)/results/$(PLATFORM)/lv_$(block)/base/$(subst %,lv_$(block),$(1)))
+ifneq ($(UNIT_BLOCKS),)
+export ADDITIONAL_LEFS += $(call block_files,%.lef)
+export ADDITIONAL_GDS = $(call block_files,6_final.gds)
+export WC_LIB_FILES += $(call block_files,%_WC.lib)
+export BC_LIB_FILES += $(call block_files,%_BC.lib)
 endif

@@ -1,6 +1,15 @@
-// Gate netlist in the place of lv_top
+// Gate netlist in the place of its top
 
-module lv_top
+// Wrap the Levee-USBL netlist when LV_USBL_TB is defined, as the testbench does
+`ifdef LV_USBL_TB
+`define LV_GATES_BLOCK lv_usbl_top
+`define LV_GATES_NETLIST lv_usbl_top_gates
+`else
+`define LV_GATES_BLOCK lv_top
+`define LV_GATES_NETLIST lv_top_gates
+`endif
+
+module `LV_GATES_BLOCK
   import lv_pkg::*;
 #(
     parameter int unsigned N_CH = 8,
@@ -39,7 +48,7 @@ module lv_top
     $fatal(1, "the gate netlist is synthesized at N_CH 8, N_CODES 8, MAX_TAPS 2044 only");
   end
 
-  lv_top_gates u_gates (
+  `LV_GATES_NETLIST u_gates (
       .clk(clk),
       .rst_n(rst_n),
       .s_axis_tdata(s_axis_tdata),

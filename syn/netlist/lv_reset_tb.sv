@@ -2,6 +2,13 @@
 
 `timescale 1ns / 1ps
 
+// Take the Levee-USBL netlist when LV_USBL_TB is defined, as the testbench does
+`ifdef LV_USBL_TB
+`define LV_RESET_BLOCK lv_usbl_top
+`else
+`define LV_RESET_BLOCK lv_top
+`endif
+
 module lv_reset_tb;
 
   import lv_pkg::*;
@@ -33,7 +40,7 @@ module lv_reset_tb;
   logic m_axis_tlast;
   logic irq;
 
-  lv_top u_dut (
+  `LV_RESET_BLOCK u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .s_axis_tdata(s_axis_tdata),
