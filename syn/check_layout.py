@@ -94,7 +94,7 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    header = (f"{'unit':8} {'cells':>7} {'area_um2':>9} {'macros':>6} {'setup_WC':>9} {'hold_WC':>8} "
+    header = (f"{'unit':11} {'cells':>7} {'area_um2':>9} {'macros':>6} {'setup_WC':>9} {'hold_WC':>8} "
               f"{'setup_BC':>9} {'hold_BC':>8} {'nets':>7} {'unrouted':>8} {'drc':>4}  result")
     lines = [header]
     print(header, flush=True)
@@ -102,11 +102,11 @@ def main():
     for unit in args.units:
         row, faults = check_unit(args.flow, unit)
         if "cells" in row:
-            line = (f"{unit:8} {row['cells']:7.0f} {row['area']:9.1f} {row['macros']:6.0f} "
+            line = (f"{unit:11} {row['cells']:7.0f} {row['area']:9.1f} {row['macros']:6.0f} "
                     f"{row['setup_WC']:9.1f} {row['hold_WC']:8.1f} {row['setup_BC']:9.1f} "
                     f"{row['hold_BC']:8.1f} {row['nets']:7.0f} {row['unrouted']:8.0f} {row['drc']:4d}")
         else:
-            line = f"{unit:8} {'-':>7}"
+            line = f"{unit:11} {'-':>7}"
         line += "  pass" if not faults else "  FAIL: " + "; ".join(faults)
         failed += bool(faults)
         lines.append(line)

@@ -70,8 +70,16 @@ endif
 block_files = $(foreach block,$(UNIT_BLOCKS), \
 	$(UNIT_FLOW_DIR)/$(block)/results/$(PLATFORM)/lv_$(block)/base/$(subst %,lv_$(block),$(1)))
 ifneq ($(UNIT_BLOCKS),)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
 export ADDITIONAL_LEFS += $(call block_files,%.lef)
 export ADDITIONAL_GDS = $(call block_files,6_final.gds)
 export WC_LIB_FILES += $(call block_files,%_WC.lib)
 export BC_LIB_FILES += $(call block_files,%_BC.lib)
+endif
+
+# Keep a block below M6 with its supply ring on M4 and M5, so that the
+# unit around it can cross it with its M6 straps and reach its ring.
+ifeq ($(UNIT_AS_BLOCK),1)
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export MAX_ROUTING_LAYER = M5
 endif
