@@ -64,13 +64,18 @@ ifeq ($(UNIT),ddc)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)ddc_macros.tcl
 endif
 
+# Place the association queue's RAM by hand for the same reason.
+ifeq ($(UNIT),assoc)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)queue_macros.tcl
+endif
+
 # Place the blocks laid out before this unit (UNIT_BLOCKS, from UNIT_FLOW_DIR)
 # as macros. The CORDIC of the detector's phase build is one, because the
 # detector with it holds more than the 40,000 cells laid out whole.
 block_files = $(foreach block,$(UNIT_BLOCKS), \
 	$(UNIT_FLOW_DIR)/$(block)/results/$(PLATFORM)/lv_$(block)/base/$(subst %,lv_$(block),$(1)))
 ifneq ($(UNIT_BLOCKS),)
-export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCKS_grid_strategy.tcl
+export PDN_TCL = $(SYN_DIR)pdn_blocks.tcl
 export ADDITIONAL_LEFS += $(call block_files,%.lef)
 export ADDITIONAL_GDS = $(call block_files,6_final.gds)
 export WC_LIB_FILES += $(call block_files,%_WC.lib)
