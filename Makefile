@@ -283,8 +283,7 @@ CELL_MODELS := $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
 	asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 NETLIST_SOURCES = rtl/lv_pkg.sv $(NETLIST_PKGS_$*) $(MACRO_MODELS) $(CELL_MODELS) $(NETLIST_DIR)/$*_gates.v \
 	syn/netlist/lv_gates_wrapper.sv
-NETLIST_TB_FILES = $(filter-out dv/tb/%monitor.sv dv/tb/lv_tb_trace.sv dv/tb/lv_tb_queue.sv,$(NETLIST_TB_$*)) \
-	syn/netlist/lv_tb_monitor.sv
+NETLIST_TB_FILES = +define+LV_TB_NETLIST $(filter-out dv/tb/lv_tb_trace.sv dv/tb/lv_tb_queue.sv,$(NETLIST_TB_$*))
 
 # Case, model and testbench of each top
 NETLIST_CASE ?= netlist_ping
