@@ -420,6 +420,8 @@ def check_resets(tally, model, sim):
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Check a simulated Levee-USBL case against the model and truth.")
     parser.add_argument("folder")
+    parser.add_argument("--netlist", action="store_true",
+                        help="the case ran on the gate netlist, which has no engine trace")
     args = parser.parse_args(argv)
     folder = pathlib.Path(args.folder)
     tally = Tally()
@@ -531,7 +533,13 @@ def main(argv=None):
         tally.check(False, f"jobs.json unreadable: {error}", kind="inputs")
         jobs = []
     check_latency(tally, jobs, sim, timing, offered_entries)
-    check_trace(tally, folder, jobs, timing)
+    if args.netlist:
+        # The engine's write-backs are internal to a unit of the netlist, so no trace can be logged
+        print("engine operations against the model", flush=True)
+        print("  SKIP  [trace] not compared on the gate netlist, which gives no engine trace; the records are "
+              "compared bit for bit", flush=True)
+    else:
+        check_trace(tally, folder, jobs, timing)
     check_resets(tally, model, sim)
 
     print(f"{tally.passed} passed, {tally.failed} failed")
