@@ -262,7 +262,8 @@ $(PNR_TARGETS): pnr-%:
 		DESIGN_CONFIG=$(abspath syn/config.mk) UNIT=$* UNIT_NETLIST_DIR=$(abspath $(PNR_DIR)/units) \
 		WORK_HOME=$(abspath $(PNR_DIR)/flow/$*) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS) \
 		UNIT_BLOCKS="$(PNR_BLOCKS_$*)" UNIT_FLOW_DIR=$(abspath $(PNR_DIR)/flow) \
-		$(if $(filter $*,$(PNR_BLOCK_UNITS)),UNIT_AS_BLOCK=1 all generate_abstract) > $(PNR_DIR)/flow/$*/flow.log 2>&1 || (tail -30 $(PNR_DIR)/flow/$*/flow.log; exit 1)
+		$(if $(filter $*,$(PNR_BLOCK_UNITS)),UNIT_AS_BLOCK=1 all generate_abstract) \
+		> $(PNR_DIR)/flow/$*/flow.log 2>&1 || (tail -30 $(PNR_DIR)/flow/$*/flow.log; exit 1)
 	@echo "pnr: lv_$* routed"
 
 # Read the sign-off figures of every unit laid out
