@@ -7,7 +7,8 @@ pnr_dir=$(realpath "$2")
 file_list=$3
 top=$4
 units=$5
-shift 5
+unboxed=$6
+shift 6
 lib_dir=$platform/lib/NLDM
 macro_libs="$lib_dir/fakeram7_2048x39.lib $lib_dir/fakeram7_64x256.lib $lib_dir/fakeregfile_128x64.lib"
 failed=0
@@ -34,11 +35,13 @@ for unit in "$@"; do
   mkdir -p "$work/in"
   cp -al "$pnr_dir/synth/stages" "$work/in/stages"
   # Take a unit that holds the routed one (the detector around its CORDIC)
-  # from the synthesis rather than boxing it, so that the proof reaches it
+  # from the synthesis rather than boxing it, so that the proof reaches it,
+  # and likewise a unit that gets a type parameter, which a box cannot take
   parents=()
   parent_netlists=()
   for other in $units; do
-    if [[ $other != "$unit" ]] && grep -q "^ *lv_$unit " "$pnr_dir/units/lv_$other.v"; then
+    if [[ $other != "$unit" ]] && { [[ " $unboxed " == *" $other "* ]] ||
+      grep -q "^ *lv_$unit " "$pnr_dir/units/lv_$other.v"; }; then
       parents+=("$other")
       parent_netlists+=("$pnr_dir/units/lv_$other.v")
     fi

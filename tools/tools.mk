@@ -25,7 +25,8 @@ PNR_FLOW_VARS = OPENROAD_EXE=$(or $(shell command -v $(PNR_TOOL)),$(error $(PNR_
 
 # Equivalence of each routed unit inside the top level, with the other units
 # compared at their ports
-EQ_CMD = tools/prove_routed.sh $(SYNTH_PLATFORM) $(PNR_DIR) $(SYNTH_RTL_F) $(TOP) "$(PNR_ALL_UNITS)"
+EQ_CMD = tools/prove_routed.sh $(SYNTH_PLATFORM) $(PNR_DIR) $(SYNTH_RTL_F) $(TOP) "$(PNR_ALL_UNITS)" \
+	"$(PNR_UNBOXED)"
 
 # Gate netlist runs in the four-state simulator, with the defines of the top
 # that the netlist target names
