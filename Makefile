@@ -239,6 +239,10 @@ PNR_TARGETS := $(addprefix pnr-,$(sort $(PNR_TDOA_UNITS) $(PNR_USBL_UNITS)))
 PNR_BLOCKS_detect = $(if $(filter $(USBL_TOP),$(TOP)),cordic)
 PNR_BLOCK_UNITS = $(foreach unit,$(PNR_ALL_UNITS),$(PNR_BLOCKS_$(unit)))
 
+# Units that take a type parameter in their top, which the equivalence proof
+# cannot compare at their ports, so that each proof takes them whole
+PNR_UNBOXED = $(if $(filter $(USBL_TOP),$(TOP)),detect assoc)
+
 .PHONY: pnr pnr-synth pnr-check pnr-equivalence $(PNR_TARGETS)
 
 pnr: pnr-synth
