@@ -82,9 +82,7 @@ TOP_CASES = [
     "sweep_18k",
     "sweep_32k",
     "sweep_switched_24k",
-    "sweep_127",
     "multipath_127",
-    "multipath_255",
     "duplicate",
     "cand_overflow",
     "diverged",
@@ -98,7 +96,8 @@ TOP_CASES = [
 # 32 kHz), the hard-switched sweeps at 21.5 and 24 kHz and the 127-chip sweep;
 # the band-limited sweeps inside the band run here.
 LONG_CASES = ["ping_511", "realrate_8x511", "commit_1km", "sweep_255", "ping_511_18k", "multipath_511",
-              "latency_real", "sweep_21k", "sweep_22k7", "sweep_24k", "sweep_27k", "sweep_30k"]
+              "latency_real", "sweep_21k", "sweep_22k7", "sweep_24k", "sweep_27k", "sweep_30k", "sweep_127",
+              "multipath_255"]
 
 # Seed of each lv_top case, kept when a case moves between make test and make test-long
 TOP_SEEDS = {
@@ -139,7 +138,14 @@ FIRST = ["top_multipath_255", "top_sweep_127", "top_usbl_snr_0db", "top_snr_0db"
 
 # Tests that run in the plain build when coverage is collected, with the reason.
 # No Levee-TDOA test of make test needs one since top_ping_511 moved to make test-long.
-PLAIN_BUILD = {}
+MEASURE_REASON = ("it measures a target over many pings, and the lines, branches and cover points it "
+                  "reaches are all reached by the other tests of make test, so coverage would only "
+                  "make it about twice as slow")
+PLAIN_BUILD = {f"top_{case}": MEASURE_REASON for case in (
+    "snr_0db", "sweep_18k", "sweep_32k", "sweep_63", "sweep_switched_24k", "usbl_snr_0db",
+    "usbl_snr_slip_16of64", "usbl_sweep_3d_18k_16of64", "usbl_sweep_3d_25k_16of64",
+    "usbl_sweep_3d_32k_16of64", "usbl_sweep_planar_18k_16of64", "usbl_sweep_planar_25k_16of64",
+    "usbl_sweep_planar_32k_16of64")}
 
 # Tests that run no simulation, so they leave no coverage data, with the reason
 NO_COVERAGE_DATA = {
