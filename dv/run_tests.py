@@ -124,17 +124,18 @@ TOPS = {
 }
 
 # Tests started ahead of the rest because they take the longest, longest first
-FIRST = ["top_multipath_255", "top_sweep_127", "top_usbl_snr_0db", "top_snr_0db", "top_sweep_63",
+FIRST = ["top_usbl_snr_0db", "top_usbl_queue_full", "top_usbl_abort_burst", "top_snr_0db", "top_sweep_63",
          "top_sweep_18k", "top_sweep_32k", "top_sweep_switched_24k", "top_usbl_snr_slip_16of64",
          "top_usbl_sweep_3d_18k_16of64", "top_usbl_sweep_3d_25k_16of64", "top_usbl_sweep_3d_32k_16of64",
          "top_usbl_sweep_planar_18k_16of64", "top_usbl_sweep_planar_25k_16of64",
-         "top_usbl_sweep_planar_32k_16of64",
+         "top_usbl_sweep_planar_32k_16of64", "top_usbl_reset_mid", "top_reset_in_flight",
+         "top_queue_full", "top_backpressure_stall",
          # make test-long
          "top_ping_511", "top_ping_511_18k", "top_multipath_511", "top_realrate_8x511",
          "top_usbl_ping_511", "top_usbl_realrate_8x511", "top_usbl_snr_slip", "top_usbl_sweep_3d_18k",
          "top_usbl_sweep_3d_25k", "top_usbl_sweep_3d_32k", "top_usbl_sweep_planar_18k",
          "top_usbl_sweep_planar_25k", "top_usbl_sweep_planar_32k", "top_usbl_echo_255", "top_commit_1km",
-         "top_sweep_255"]
+         "top_sweep_255", "top_multipath_255", "top_sweep_127"]
 
 # Tests that run in the plain build when coverage is collected, with the reason.
 # No Levee-TDOA test of make test needs one since top_ping_511 moved to make test-long.
