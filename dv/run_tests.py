@@ -124,38 +124,28 @@ TOPS = {
 }
 
 # Tests started ahead of the rest because they take the longest, longest first
-FIRST = ["top_usbl_snr_0db", "top_usbl_queue_full", "top_usbl_abort_burst", "top_snr_0db", "top_sweep_63",
+FIRST = ["top_multipath_255", "top_sweep_127", "top_usbl_snr_0db", "top_snr_0db", "top_sweep_63",
          "top_sweep_18k", "top_sweep_32k", "top_sweep_switched_24k", "top_usbl_snr_slip_16of64",
          "top_usbl_sweep_3d_18k_16of64", "top_usbl_sweep_3d_25k_16of64", "top_usbl_sweep_3d_32k_16of64",
          "top_usbl_sweep_planar_18k_16of64", "top_usbl_sweep_planar_25k_16of64",
-         "top_usbl_sweep_planar_32k_16of64", "top_usbl_reset_mid", "top_reset_in_flight",
-         "top_queue_full", "top_backpressure_stall",
+         "top_usbl_sweep_planar_32k_16of64",
          # make test-long
          "top_ping_511", "top_ping_511_18k", "top_multipath_511", "top_realrate_8x511",
          "top_usbl_ping_511", "top_usbl_realrate_8x511", "top_usbl_snr_slip", "top_usbl_sweep_3d_18k",
          "top_usbl_sweep_3d_25k", "top_usbl_sweep_3d_32k", "top_usbl_sweep_planar_18k",
          "top_usbl_sweep_planar_25k", "top_usbl_sweep_planar_32k", "top_usbl_echo_255", "top_commit_1km",
-         "top_sweep_255", "top_multipath_255", "top_sweep_127"]
+         "top_sweep_255"]
 
 # Tests that run in the plain build when coverage is collected, with the reason.
 # No Levee-TDOA test of make test needs one since top_ping_511 moved to make test-long.
-# Top-level cases that run in the plain build. Every line, branch and cover
-# point that they reach is also reached by the tests that keep coverage, whose
-# data make coverage judges, so coverage would only make them about twice as slow.
-# A new case runs with coverage until it is shown to add nothing.
-PLAIN_REASON = ("its lines, branches and cover points are all reached by the tests of make test that "
-                "run with coverage, and coverage would make it about twice as slow")
-PLAIN_BUILD = {f"top_{case}": PLAIN_REASON for case in (
-    "abort_burst", "backpressure_random", "backpressure_stall", "cand_overflow", "carrier_18k",
-    "carrier_32k", "close_burst", "code_disable", "commit_overlap", "coplanar", "coplanar_tilted",
-    "diverged", "duplicate", "few", "full_scale", "gap_far", "gap_near", "irq_queue", "multipath",
-    "multipath_127", "multipath_direct", "ping_63", "reset_mid", "reset_record", "run_toggle",
-    "snr_0db", "stale_wrap", "sweep_18k", "sweep_32k", "sweep_63", "sweep_switched_24k",
-    "two_beacons", "usbl_backpressure", "usbl_close_burst", "usbl_commit", "usbl_duplicate",
-    "usbl_echo_63", "usbl_endfire", "usbl_gap", "usbl_reset_record", "usbl_slip_each",
+MEASURE_REASON = ("it measures a target over many pings, and the lines, branches and cover points it "
+                  "reaches are all reached by the other tests of make test, so coverage would only "
+                  "make it about twice as slow")
+PLAIN_BUILD = {f"top_{case}": MEASURE_REASON for case in (
+    "snr_0db", "sweep_18k", "sweep_32k", "sweep_63", "sweep_switched_24k", "usbl_snr_0db",
     "usbl_snr_slip_16of64", "usbl_sweep_3d_18k_16of64", "usbl_sweep_3d_25k_16of64",
     "usbl_sweep_3d_32k_16of64", "usbl_sweep_planar_18k_16of64", "usbl_sweep_planar_25k_16of64",
-    "usbl_sweep_planar_32k_16of64", "usbl_switched_18k")}
+    "usbl_sweep_planar_32k_16of64")}
 
 # Tests that run no simulation, so they leave no coverage data, with the reason
 NO_COVERAGE_DATA = {
