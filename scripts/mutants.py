@@ -9,6 +9,7 @@ import math
 import os
 import pathlib
 import re
+import shlex
 import shutil
 import signal
 import subprocess
@@ -381,9 +382,10 @@ def draw(args):
 
 
 def make_variable(name, root, *assignments):
+    # Print the value as make holds it, so that a quoted group of flags stays one word
     command = ["make", "--no-print-directory", "-s", "-C", str(root),
-               f"--eval=print-variable: ; @echo $({name})", "print-variable", *assignments]
-    return subprocess.run(command, capture_output=True, text=True, check=True).stdout.split()
+               f"--eval=print-variable: ; @:$(info $({name}))", "print-variable", *assignments]
+    return shlex.split(subprocess.run(command, capture_output=True, text=True, check=True).stdout)
 
 
 def lint(top, sources, root):
