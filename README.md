@@ -87,14 +87,27 @@ make netlist-reset     # the synthesized netlist from unknown state through rese
 make netlist-test      # one top-level case on the synthesized netlist
 ```
 
-`bash .ci/run` installs the Python packages it needs and runs lint, elab,
-test with formal beside it, coverage and mutants, printing the time of each.
-`make test` runs every test of the regression once, built with coverage, and
-`make coverage` reports from the data that it left. The testbenches are built
-at -O2 with link-time optimization, coverage counts the lines and branches of
-the RTL alone, and the model keeps the case folders that it writes in
-`build/model_cache` by the content of the model and the case definition, so
-that a second run and the mutant runs skip that step. CI_TIMES_PARAGRAPH
+`bash .ci/run` installs the Python packages it needs and runs lint, elab, test
+with formal beside it, coverage and mutants, printing the time of each. `make
+test` runs every test of the regression once, built with coverage but for the
+cases named below, and `make coverage` reports from the data that it left. The
+testbenches are built at -O2 with link-time optimization, coverage counts the
+lines and branches of the RTL alone, and the model keeps the case folders that
+it writes in `build/model_cache` by the content of the model and the case
+definition, so that a second run and the mutant runs skip that step. On a
+clean clone with CI set and an empty HOME, on an otherwise idle machine with 8
+cores, the parts of `.ci/run` took: lint 4 s, elab 1 s, test 2,253 s with
+formal beside it (90 tests: 84 passed and 6 failed only their listed
+known-issue check, and 17 of 17 proof and cover tasks passed in 655 s),
+coverage 5 s (every file at 90 % or more, every cover point hit but the one
+excluded), and mutants 504 s in a run of their own (40 of 41 rows run killed,
+and m40 did not build because the script split a quoted group of compiler
+flags; after that fix m40 was killed by its test in 44 s in a run of its own).
+That makes about 47 minutes, above the half hour that the requirements aim at
+and the 40 minutes on 8 cores that a release allows (see Known issues). The
+test and coverage run was made on a commit whose RTL, model and runner are
+those of this one. The whole `.ci/run` was not timed in one piece, and no run
+with its jobs held to 4 cores was made.
 
 The RTL file list is `rtl/lv_top.f`, and the simulation models of the ASAP7
 memory macros are listed in `rtl/sim/macros.f`. The tools that run each step,
@@ -128,16 +141,15 @@ level runs 63-chip codes alone in `make test`. Codes of 127, 255 and 511
 chips run there only in the correlator's unit testbench (unit_corr, at full
 size), and on both tops in `make test-long`.
 
-`make test` collects coverage from the unit testbenches, from a set of
-top-level cases that together reach every line, branch and cover point that
-the whole suite reaches, from the short Levee-USBL cases and from every new
-case. The other 49 top-level cases, which the runner names as it starts, run
-in the plain build with their assertions on, because coverage would make them
-about twice as slow and add nothing. The set was chosen from the data of an
-earlier clean-clone run of `make test` in which every test collected
-coverage: without the data of those 49 cases, `make coverage` gave the same
-figure for every file and the same cover points. `make coverage` judges the
-data of the tests with coverage alone, and the run given above passed it.
+The noise cases (top_snr_0db, top_usbl_snr_0db, top_usbl_snr_slip_16of64)
+and the sweeps of `make test` (top_sweep_18k, top_sweep_32k, top_sweep_63,
+top_sweep_switched_24k and the six Levee-USBL sweeps of 16 pings) run in the
+plain build with their assertions on, because they measure targets over many
+pings and coverage would make them about twice as slow. Without their data,
+`make coverage` on an earlier clean-clone run in which every test collected
+coverage met every file's target and hit every cover point, and the run
+given above passed it. Every other test of `make test` runs in the coverage
+build.
 
 The top-level tests replay stimulus and expected records written by the
 Python reference model in `dv/model` from case definitions in
@@ -314,18 +326,18 @@ refinement passes and have not been measured again since (see Known issues).
 
 | figure | value | target | make target |
 | --- | --- | --- | --- |
-| noise-free band-limited 63-chip pings, 16 of the 64 fractional delays of each full sweep, directions up to 60 degrees off the axis, 3D and planar array at 18, 25 and 32 kHz | FIG_SWEEP16 | no wrong integer, 0.001 cycle, 0.05 degree | `make test` (top_usbl_sweep_3d_18k_16of64 and the five others) |
+| noise-free band-limited 63-chip pings, 16 of the 64 fractional delays of each full sweep, directions up to 60 degrees off the axis, 3D and planar array at 18, 25 and 32 kHz | no wrong integer; F within 0.000020, 0.000020 and 0.00036 cycle of the truth on the 3D array and 0.000018, 0.000017 and 0.00035 cycle on the planar one; u within 0.00022, 0.00028 and 0.0039 degree (3D) and 0.00041, 0.00060 and 0.011 degree (planar) | no wrong integer, 0.001 cycle, 0.05 degree | `make test` (top_usbl_sweep_3d_18k_16of64 and the five others) |
 | the same over all 64 fractional delays, 3D array at 18, 25 and 32 kHz, before the refinement passes | no wrong integer; F within 0.000024, 0.000022 and 0.00038 cycle of the truth; u within 0.00037, 0.00037 and 0.0049 degree | no wrong integer, 0.001 cycle, 0.05 degree | `make test-long` (top_usbl_sweep_3d_18k, _25k, _32k) |
 | the same on the planar array, before the refinement passes | no wrong integer; F within 0.000022, 0.000021 and 0.00038 cycle; u within 0.0007, 0.0005 and 0.018 degree | no wrong integer, 0.001 cycle, 0.05 degree | `make test-long` (top_usbl_sweep_planar_18k, _25k, _32k) |
-| a flat 3D array (flatness 2**-17) at 25 kHz, four pings | FIG_FLAT | no wrong integer, 0.001 cycle, 0.05 degree | `make test` (top_usbl_flat_3d) |
-| rms direction error at 0 dB per-sample SNR, against the float64 model on the same samples | FIG_SNR | ratio 1.25 | `make test` (top_usbl_snr_0db) |
-| integer slips at -10.75 dB, where the float64 model slips about 1 % of elements, 16 of 64 pings | FIG_SLIP16 | no more than the model | `make test` (top_usbl_snr_slip_16of64) |
+| a flat 3D array (flatness 2**-17) at 25 kHz, four pings | no wrong integer; F within 0.000018 cycle; u within 0.012 degree of the truth | no wrong integer, 0.001 cycle, 0.05 degree | `make test` (top_usbl_flat_3d) |
+| rms direction error at 0 dB per-sample SNR, against the float64 model on the same samples | 0.0853 degree against 0.0848, ratio 1.006 | ratio 1.25 | `make test` (top_usbl_snr_0db) |
+| integer slips at -10.75 dB, where the float64 model slips about 1 % of elements, 16 of 64 pings | 0 of 80 elements, the float64 model 1 | no more than the model | `make test` (top_usbl_snr_slip_16of64) |
 | the same, all 64 pings, before the refinement passes | 4 of 320 elements, the float64 model 4 | no more than the model | `make test-long` (top_usbl_snr_slip) |
-| a one-cycle slip forced on each element of a redundant array | FIG_SLIPEACH | flagged | `make test` (top_usbl_slip_each) |
-| slip on the apex of the review's apex array (leverage 1) | FIG_APEX | specified as unflagged | `make test` (top_usbl_apex) |
+| a one-cycle slip forced on each element of a redundant array | every record flagged RESIDUAL | flagged | `make test` (top_usbl_slip_each) |
+| slip on the apex of the review's apex array (leverage 1) | VALID with no flag, 71.5 degrees off, as specified, bit-exact with the model | specified as unflagged | `make test` (top_usbl_apex) |
 | coplanar 3D sets at three tilts, a collinear planar set | SINGULAR | SINGULAR | `make test` (top_usbl_coplanar_0, _35, _70, top_usbl_collinear_planar) |
-| endfire source on a 0.5 m array, the true sound speed 1 % below the register | FIG_ENDFIRE | every element taken | `make test` (top_usbl_endfire) |
-| hard-switched 63-chip pings at 18 kHz | FIG_SWITCHED | against the float64 model | `make test` (top_usbl_switched_18k) |
+| endfire source on a 0.5 m array, the true sound speed 1 % below the register | every element in the window, 16 of 16 records VALID | every element taken | `make test` (top_usbl_endfire) |
+| hard-switched 63-chip pings at 18 kHz | F off by up to 0.0044 cycle; rms direction 0.0621 against 0.0620 degree in the float64 model | against the float64 model | `make test` (top_usbl_switched_18k) |
 | echo 10 dB stronger and 8 ms later, 63 chips | the echo is reported, by the block and the float64 model alike | against the float64 model | `make test` (top_usbl_echo_63) |
 | echo 10 dB stronger and 8 ms later, 255 chips, before the refinement passes | the direct path, u within 0.00011 degree | against the float64 model | `make test-long` (top_usbl_echo_255) |
 | one noise-free 511-chip ping, before the refinement passes | record bit-exact | bit-exact | `make test-long` (top_usbl_ping_511) |
@@ -339,9 +351,9 @@ refinement passes and have not been measured again since (see Known issues).
 | the same bench in the four-state simulator | 0 of 120,335 results differ from Verilator's | the same as Verilator | `make unit-cordic-4state` |
 | constant T_DIR, records neither lost nor duplicated at the record queue, unwrap jobs once and in order, detector windows in the phase build | 8 tasks passed: 5 proved unbounded by k-induction (k = 3 to 10), the release of records by BMC to depth 32, 2 cover tasks (table in `formal/README.rst`) | proved | `make formal` |
 | the same properties as concurrent assertions in the four-state simulator, 80,000 cycles with two seeds | no assertion failure | none | `make prop-sim` |
-| line and branch coverage of the Levee-USBL-only RTL and the phase-build blocks, every file judged | FIG_COV_USBL | 90 % on every file | `make coverage` |
-| cover points of the Levee-USBL checkers | FIG_COVERPOINTS | all | `make coverage` |
-| mutants of the companion's units (16 rows: lv_cordic, lv_usbl_unwrap, lv_usbl_dir, lv_usbl_regs, lv_regs_core, lv_fpe_seq and the phase-build lines of lv_detect and lv_assoc) | FIG_MUT_USBL | all | `make mutants` |
+| line and branch coverage of the Levee-USBL-only RTL and the phase-build blocks, every file judged | 99.6 % of 995 lines and 99.6 % of 983 branches, the lowest file lv_usbl_dir at 93.4 % and 94.7 %; the phase-build blocks of lv_detect and lv_assoc 100 % of 65 lines and 93 branches | 90 % on every file | `make coverage` |
+| cover points of the Levee-USBL checkers | 53 of 54 hit, 1 excluded with its reason (see Known issues) | all | `make coverage` |
+| mutants of the companion's units (16 rows: lv_cordic, lv_usbl_unwrap, lv_usbl_dir, lv_usbl_regs, lv_regs_core, lv_fpe_seq and the phase-build lines of lv_detect and lv_assoc) | 16 of 16 killed, each by the test its row names | all | `make mutants` |
 | limits: Doppler, a sidelobe on the direct peak, hard-switched pings, near sources, a slip on an element of leverage 1 | tables in the datapath specification (Limits) | stated | `make usbl-limits-study` |
 | layout of the units that changed since release 1.0 or are new, slow and fast corners | lv_usbl_unwrap, lv_usbl_dir, lv_usbl_regs, lv_detect and lv_assoc in their phase builds (the CORDIC as a block of the detector), lv_solve and lv_regs: every net routed, 0 DRC violations, worst setup +68.1 ps (lv_regs, slow corner), worst hold +6.0 ps (lv_detect, fast corner); table in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr TOP=lv_usbl_top`, `make pnr PNR_UNITS="solve regs"` |
 | routed unit netlists against the RTL | 7 of 8 proved equivalent; the proof of lv_usbl_regs ended without an answer (known issue) | proved | `make pnr-equivalence` |
@@ -500,8 +512,14 @@ other check of that test still fails the run.
 - When the reference element of a ping does not take part, its coordinates
   can lie up to 2 m from an element that does, and that difference is rounded
   when it is converted to binary32.
-- Continuous integration aims at half an hour and takes far longer: the one
-  clean-clone run measured took 98 minutes while another test run shared the
-  machine. Each Levee-USBL direction sweep sends 64 pings and takes about 15
-  minutes, and the coverage build runs the Levee-TDOA cases 2.3 times slower
-  than the plain build.
+- Continuous integration misses its time. On an idle 8-core machine the
+  parts of `.ci/run` add up to about 47 minutes (test with formal
+  beside it 2,253 s, mutants 504 s), against the requirements' aim of
+  30 minutes and the 40 minutes on 8 cores that a release allows, and the
+  run with its jobs held to 4 cores, which a release allows 80 minutes, has
+  not been measured. About 70 top-level cases of 100
+  to 700 s each share the time, most of it in the coverage build and in
+  fields where most frames pass while an association window waits. A second
+  attempt that ran 49 more top-level cases in the plain build took
+  1,709 s for test but left ten cover points unhit, because the tests that
+  kept coverage did not reach them, and was taken back.
