@@ -205,14 +205,14 @@ printed by `make test`.
 | figure | value | target | make target |
 | --- | --- | --- | --- |
 | absolute arrival error, noise-free band-limited 63-chip pings over 64 fractional delays at 18, 21, 22.7, 24, 27, 30 and 32 kHz | 0.122 us worst | 2 us | `make test` (top_sweep_18k, top_sweep_32k), `make test-long` (top_sweep_21k to top_sweep_30k) |
-| the same, 127-chip code at 19.5 kHz | 0.092 us | 2 us | `make test` (top_sweep_127) |
+| the same, 127-chip code at 19.5 kHz | 0.092 us | 2 us | `make test-long` (top_sweep_127) |
 | the same, 255-chip code at 28.5 kHz | 0.020 us | 2 us | `make test-long` (top_sweep_255) |
 | one noise-free hard-switched 511-chip ping at 25 kHz | 0.061 us | 2 us | `make test-long` (top_ping_511) |
 | one noise-free band-limited 511-chip ping at 18 kHz | 0.012 us | 2 us | `make test-long` (top_ping_511_18k) |
 | hard-switched 63-chip pings over 64 delays, edges at carrier peaks, 24 kHz | 0.214 us | 2 us | `make test` (top_sweep_switched_24k) |
 | hard-switched 63-chip pings over 64 delays at 21.5 kHz | 0.671 us | 2 us | `make test` (top_sweep_63) |
 | rms arrival error at 0 dB per-sample SNR, 24 pings, against the float64 front end | 1.763 us against 1.760 us, ratio 1.002 | ratio 1.25 | `make test` (top_snr_0db) |
-| echo 10 dB stronger and 8 ms later, 255-chip code | direct path reported, 0.034 us | direct path | `make test` (top_multipath_255) |
+| echo 10 dB stronger and 8 ms later, 255-chip code | direct path reported, 0.034 us | direct path | `make test-long` (top_multipath_255) |
 | echo 10 dB stronger and 8 ms later, 511-chip code | direct path reported, 4.978 us (known issue) | direct path, 2 us | `make test-long` (top_multipath_511) |
 | echo 10 dB stronger and 8 ms later, 63-chip code, echo carrier turned by 90 degrees (a phase picked from `make multipath-study`) | direct path reported, 0.247 us | direct path, 2 us | `make test` (top_multipath_direct) |
 | echo 10 dB stronger, 8 ms plus or minus half a chip, 16 echo phases, 144 pings of eight channels per code length, float64 front end | direct path on 78.0, 66.0, 100 and 100 % of arrivals at 63, 127, 255 and 511 chips; worst direct-path error 8.91, 29.73, 5.54 and 18.41 us | direct path, 2 us | `make multipath-study` |
