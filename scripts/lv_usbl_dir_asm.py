@@ -141,7 +141,7 @@ def centred_pull(blk, rows, x, centre):
     return pull
 
 
-def build_program():
+def build_program(passes=REFINE_PASSES):
     pins = asm.Regs()
     pin_out = {k: pins.take() for k in ("ux", "uy", "uz", "rho")}
     blk = asm.Block("dir", CONST_INDEX)
@@ -188,7 +188,7 @@ def build_program():
     # Refine x against the rows. N and g are rounded to about 2**-24 of the
     # trace, which moves x by about 2**-24 / f on a set of flatness f, and
     # every pass multiplies that error by the same factor again.
-    for _ in range(REFINE_PASSES):
+    for _ in range(passes):
         pull = centred_pull(blk, rows, solution, centre)
         step3 = asm.ldl_solve(blk, pull, mult, upper, inv_piv, n=3)
         step2 = asm.ldl_solve(blk, pull[:2], mult, upper, inv_piv, n=2)
@@ -252,8 +252,8 @@ def build_program():
     return [blk], pin_out
 
 
-def assemble():
-    blocks, pin_out = build_program()
+def assemble(passes=REFINE_PASSES):
+    blocks, pin_out = build_program(passes)
     pinned = len({o.dst.pin for b in blocks for o in b.ops if o.dst.pin is not None
                   and not o.dst.pred})
     limit = asm.REGS - pinned - len(asm.find_globals(blocks)) - PRESSURE_MARGIN
@@ -291,9 +291,9 @@ def ops_document(assembled):
     }
 
 
-def ops():
+def ops(passes=REFINE_PASSES):
     # Scheduled operation list, as written by --ops
-    return ops_document(assemble())
+    return ops_document(assemble(passes))
 
 
 def write_rom(assembled, path):

@@ -35,13 +35,7 @@ _UNREFINED = []
 def unrefined_document():
     # The same program without its refinement passes, to measure the first solve
     if not _UNREFINED:
-        module = assembler()
-        passes = module.REFINE_PASSES
-        module.REFINE_PASSES = 0
-        try:
-            _UNREFINED.append(module.ops())
-        finally:
-            module.REFINE_PASSES = passes
+        _UNREFINED.append(assembler().ops(passes=0))
     return _UNREFINED[0]
 
 
