@@ -78,7 +78,8 @@ therefore send frames faster than real time in a test, and the block paces
 them.
 
 The block compares each frame's index with the last accepted index, as a
-48-bit signed difference ``d``.
+48-bit signed difference ``d``. Frames dropped while RUN is low and stale
+frames do not change the last accepted index.
 
 ==========  ==============================================================
 ``d``       outcome
@@ -184,8 +185,13 @@ offset     name                    class  reset   fields
 =========  ======================  ====== ======  =============================================================
 
 A chip bit of 0 is transmitted as +1 and a chip bit of 1 as -1. Chip 0 is
-transmitted first. Addresses of channels or codes at or above N_CH or N_CODES
-answer PSLVERR.
+transmitted first. Bit 31 of word 15 is stored and not used. CODE_LEN must
+not exceed MAX_TAPS / 4, the chips that the correlator holds (511 at full
+size, 2 at the proof size), although the field accepts up to 511. W_DET must
+be 64 or more for the timing accuracy of the Levee-TDOA datapath
+specification (Arrival accuracy), because a smaller window can close before
+the correlation peak of a short code. Addresses of channels or codes at or
+above N_CH or N_CODES answer PSLVERR.
 
 Counters
 ~~~~~~~~
@@ -247,7 +253,7 @@ bit    name      kind    raised by
 1      STALE     sticky  a stale frame
 2      GAP       sticky  an accepted frame after a gap
 3      LATE      sticky  a record marked LATE
-4      DROP      sticky  an arrival dropped by association
+4      DROP      sticky  an arrival dropped by association, a duplicate included
 5      SLVERR    sticky  an APB access that answered PSLVERR
 =====  ========  ======  ============================================================================
 
@@ -258,8 +264,15 @@ Fix records
 -----------
 
 Every ping of an enabled code gives one fix record of eight 64-bit beats on
-``m_axis``, ``tlast`` on the eighth. Records leave in the order of their
-sequence numbers.
+``m_axis``, ``tlast`` on the eighth, provided the energy gate rejects every
+cross-correlation between enabled codes. For every two enabled codes, with L
+the length of the first and m the chips of the second inside its span at a
+given lag, the aperiodic cross-correlation C of their chip sequences at that
+lag must then satisfy ``C**2 * 2**GATE_SHIFT < L * m`` with a margin for the
+chip shape (see the datapath specification, Power and cells). Short codes at a small GATE_SHIFT can break it. A ping can then open
+windows of other codes, a record can hold arrivals of no single ping, and a
+ping can be left without a record of its own. Records leave in the order of
+their sequence numbers.
 
 ====  ===========  ============================================================================
 beat  bits         content
@@ -338,10 +351,15 @@ a code disabled      the access phase of the CODE_EN write that clears the code'
 ===================  ==========================================================================
 
 Measured from this event, the delay to the first beat is T_FIX plus the front
-end's delay from the event to the close. That delay is constant only when the
-input is never held off. At the digitizers' rate, the record is offered
-20,556 cycles after its closing frame (``top_latency_real``, ``make
-test-long``). With input backpressure, the regular cases of ``make test``
+end's delay from the event to the close. That delay is not constant. The
+detector takes a correlator beat only at the end of its 16-cycle update slot,
+which runs freely, so the delay takes one of 16 consecutive values by where
+the closing frame falls in that slot, even when the input is never held off.
+At the digitizers' rate the record is offered 20,548 to 20,563 cycles after
+its closing frame. Nine records of a 7-chip code gave that range in a run
+outside the make targets, at 2,343 to 2,344 cycles a frame, and
+``top_latency_real`` (``make test-long``) gives 20,556. With input
+backpressure, the regular cases of ``make test``
 give 22,241 to 22,310 cycles from the closing frame with 63-chip codes (from
 ``top_stale_wrap`` to ``top_close_burst``), more with longer codes (24,274 at
 127 chips in ``top_sweep_127``, 28,366 at 255 chips in ``top_multipath_255``

@@ -129,13 +129,13 @@ offset     name                    class   reset       fields
 0x01C      VERSION                 RO      see         ``[15:8]`` major release, 0. ``[7:0]`` minor release, 1
 0x020      NCO_FWORD               static  0           ``[31:0]`` carrier frequency word, f_c / 192,000 * 2**32
 0x024      DDC_SHIFT               static  17          ``[4:0]`` right shift of the decimating filter output
-0x028      W_DET                   static  384         ``[11:0]`` detection window beyond the code length, baseband samples
+0x028      W_DET                   static  384         ``[11:0]`` detection window beyond the code length, baseband samples, 64 or more
 0x02C      HOLDOFF                 static  2428        ``[15:0]`` samples after a window closes in which no window opens
 0x030      CFAR_ALPHA              live    2048        ``[15:0]`` unsigned Q4.12 multiplier of the reference sum
 0x034      CFAR_FLOOR              live    0           ``[15:0]`` mantissa, ``[21:16]`` exponent of the absolute power floor
 0x038      GATE_SHIFT              live    4           ``[5:0]`` energy gate
 0x03C      MARGIN_LIMIT            live    0x4000      ``[15:0]`` unwrap margin limit, unsigned Q0.16 cycles
-0x040+4c   CODE_LEN[c]             static  0           ``[8:0]`` chips in code c, 1 to 511
+0x040+4c   CODE_LEN[c]             static  0           ``[8:0]`` chips in code c, 1 to MAX_TAPS / 4
 0x060+4ch  CABLE_DELAY[ch]         static  0           ``[19:0]`` unsigned Q8.12 input samples
 0x080+4ch  ELEM_X[ch]              shadow  0           ``[31:0]`` signed Q8.24 metres
 0x0A0+4ch  ELEM_Y[ch]              shadow  0           ``[31:0]`` signed Q8.24 metres
@@ -186,7 +186,8 @@ Direction records
 -----------------
 
 Every ping of an enabled code gives one record of eight 64-bit beats on
-``m_axis``, ``tlast`` on the eighth. Records leave in the order of their
+``m_axis``, ``tlast`` on the eighth, under the limit on the code set that the
+Levee-TDOA interface specification gives (Fix records). Records leave in the order of their
 sequence numbers.
 
 ====  ===========  ============================================================================

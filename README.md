@@ -228,7 +228,7 @@ printed by `make test`.
 | binary32 operations equal to softfloatpy | 227,015 of 227,015 vectors, and every engine operation of every solve in the top-level cases | all | `make test` (unit_fpe, trace check of every top case) |
 | fix records equal to the model, bit for bit | every record of every case | all | `make test` |
 | close of a window (its job queued in association) to the first beat of its record, measured by the testbench at the job queue | 20,000 cycles for every record, good, failed or aborted, also in close and abort bursts | constant, at most 20,000 | `make test` (latency check of every top case) |
-| handshake of the closing frame to the first beat of the record | 20,556 cycles at 192 kS/s with 63-chip codes; 22,241 to 36,548 under input backpressure, growing with code length | at most 20,000 | `make test-long` (top_latency_real), `make test` |
+| handshake of the closing frame to the first beat of the record | 20,556 cycles at 192 kS/s with 63-chip codes, within 20,548 to 20,563 by the detector's 16-cycle slot (interface specification, Latency); 22,241 to 36,548 under input backpressure, growing with code length | at most 20,000 | `make test-long` (top_latency_real), `make test` |
 | solve latency T_SOLVE | 2,396 cycles, constant | at most 2,400 | `make test` (unit_solver_program) |
 | correlator, one channel-sample at 511 chips | 2,045 cycles | at most 2,048 | `make test` (unit_corr) |
 | detector, cycles per update | 16.0 | 32 | `make test` (unit_detect_full) |
@@ -396,10 +396,12 @@ other check of that test still fails the run.
   timing hold at every carrier raised these figures (from 5.5 and 8.4 us) and
   the 0 dB rms error (from 1.47 to 1.76 us).
 - Measured from the handshake of the frame that closes a window, a record
-  leaves 20,556 cycles later at 192 kS/s (top_latency_real), above 20,000,
-  and 22,241 (63 chips) to 36,548 cycles (511 chips) later under input
-  backpressure, because T_FIX counts from the close in association. While the sink stalls and the job
-  queue is full, a close waits for room without bound.
+  leaves 20,548 to 20,563 cycles later at 192 kS/s (20,556 in
+  top_latency_real, the range over the 16 positions of the detector's update
+  slot), above 20,000, and 22,241 (63 chips) to 36,548 cycles (511 chips)
+  later under input backpressure, because T_FIX counts from the close in
+  association. While the sink stalls and the job queue is full, a close waits
+  for room without bound.
 - Hydrophone sets flatter than the SINGULAR threshold (flatness 2**-19, an
   out-of-plane spread below 1/724 of the extent) are not solved. In make
   solver-check that is 571 of 20,000 fields (285 with five arrivals), 446 of
