@@ -89,7 +89,13 @@ channels, frames with ``n mod 8`` at or above N_CH give none. With ``m[k]`` the 
 A run can start on a frame that gives no channel-sample. The next
 channel-sample then carries run_len 0 and the gap_lo of the earliest frame
 that started a run since the channel-sample before it, so that the detector
-sees every run start (see Messages).
+sees every run start (see Messages). This happens only with fewer than eight
+channels (the proof size), and two limits follow from it there. The gap
+interval of the marker ends at the frame of that channel-sample, up to six
+frames after the frame that started the run, so a ping whose extent begins
+in those frames also carries GAP. Run starts between two channel-samples
+that together span 2**47 samples or more can wrap the index under an open
+window, which association cannot tell from a marker before it.
 
 Correlator
 ----------
@@ -238,7 +244,11 @@ the highest.
 Messages
 ~~~~~~~~
 
-An arrival carries code, channel, tag, epoch and the CUT and overflow flags.
+An arrival carries code, channel, tag, epoch, enable count and the CUT and
+overflow flags. Each code has a 4-bit enable count, 0 after reset, which
+advances by one, modulo 16, each time the code's enable is cleared. The
+arrival carries its code's count of the cycle in which it leaves the
+detector.
 After the updates of all codes for one channel-sample, the detector emits a
 progress marker, after any arrivals of that channel-sample. The marker
 carries:
@@ -246,7 +256,8 @@ carries:
 - ``disc``, set when run_len is 0,
 - ``gap_lo = gap_lo * 4096`` and ``gap_hi = index * 4096``,
 - ``time = index * 4096``, except that while run_len is below 8 it holds the
-  value ``gap_lo * 4096`` of the frame that started the run. This holds
+  value ``gap_lo * 4096`` of the channel-sample with run_len 0 that began
+  the run. This holds
   progress back until every channel has been updated after a gap, so each
   window cut by the gap has sent its arrival before association closes.
 
@@ -621,15 +632,20 @@ ways:
   -2**34 to 2**60 - 2**34 - 1. A marker never lies 2**22 samples before the
   window, but after a gap of up to 2**47 - 1 samples it can lie nearly 2**48
   samples after it.
-- The gap test below takes ``gap_hi - t_a`` as ``(gap_lo - t_a) + (gap_hi -
-  gap_lo)``, the first part a signed and the second an unsigned 60-bit
-  difference, so that it holds for every gap that ingest accepts, however old
-  the last discontinuity is.
+- The gap test below reads ``t_a - gap_lo``, ``gap_lo - t_a`` and ``gap_hi -
+  gap_lo`` as unsigned 60-bit values. A window's extent overlaps ``[gap_lo,
+  gap_hi]`` when ``t_a - gap_lo`` is at most ``G*4096 + (gap_hi - gap_lo)``,
+  where the extent starts inside the gap or the gap starts before ``t_a``,
+  or when ``gap_lo - t_a`` is at most ``(W + 32L + 256)*4096``, where the gap
+  starts inside the extent after ``t_a``. This holds for every gap that
+  ingest accepts, however old the last discontinuity is.
 
 An arrival is handled as follows:
 
-- While RUN is low, for a disabled code or another epoch, it is dropped and
-  counted in ARR_DROPPED.
+- While RUN is low, for a disabled code, another epoch or another enable
+  count of its code, it is dropped and counted in ARR_DROPPED. An arrival
+  that left its detector before its code was disabled is therefore dropped,
+  also when the code is enabled again before the arrival reaches its window.
 - With no open window for its code, it opens one with ``t_a`` its tag and the
   current bank.
 - Inside the window, on a channel that has no arrival yet, it is added. On a
@@ -659,13 +675,16 @@ becomes the last discontinuity. A window that opens checks the last
 discontinuity the same way. An arrival whose code or channel is at or above
 N_CODES or N_CH is dropped and counted in ARR_DROPPED.
 
-RUN, CODE_EN and the epoch are judged when an arrival reaches its window,
-after every earlier message. When RUN falls or a code is disabled, its open
-window closes as ABORTED, and a marker neither closes nor sets GAP in a window
-that is due to abort. The abort stays due until its close has left, also when
-RUN or the enable is set again before that. Closes leave in the order in which they became due, in
+RUN, CODE_EN, the epoch and the enable count are judged when an arrival
+reaches its window, after every earlier message. When RUN falls or a code is
+disabled, its open window closes as ABORTED, unless its close is already due,
+and a marker neither closes nor sets GAP in a window that is due to abort.
+The abort stays due until its close has left, also when RUN or the enable is
+set again before that. Closes leave in the order in which they became due, in
 code order among closes due at once, at least 8 cycles apart. An arrival for a
-code whose close is due waits until that close has left. The close cycle is
+code whose close is due waits until that close has left, and every later
+message waits behind it. A waiting arrival enters association, and a window
+that it opens takes the current bank, when its wait ends. The close cycle is
 the cycle in which the job is queued.
 
 At the close, the reference channel is the one with the earliest tag, the

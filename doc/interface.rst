@@ -204,7 +204,7 @@ k      name         counts
 2      GAPS         accepted frames that follow a gap
 3      STALE        stale frames dropped
 4      WRAPS        contiguous frames whose index wrapped to 0
-5      ARR_DROPPED  arrivals dropped by association (RUN low, code disabled, old epoch, outside the window)
+5      ARR_DROPPED  arrivals dropped by association (RUN low, code disabled now or since the arrival left its detector, old epoch, outside the window)
 6      DUPLICATES   arrivals dropped because their channel already has one in the window
 7      RECORDS      fix records written to the queue
 8      LATE         records marked LATE
