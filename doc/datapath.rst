@@ -91,9 +91,9 @@ channel-sample then carries run_len 0 and the gap_lo of the earliest frame
 that started a run since the channel-sample before it, so that the detector
 sees every run start (see Messages). This happens only with fewer than eight
 channels (the proof size), and two limits follow from it there. The gap
-interval of the marker ends at the frame of that channel-sample, up to six
-frames after the frame that started the run, so a ping whose extent begins
-in those frames also carries GAP. Run starts between two channel-samples
+interval of the marker ends at the frame of that channel-sample, up to 8 -
+N_CH frames after the frame that started the run, so a ping whose extent
+begins in those frames also carries GAP. Run starts between two channel-samples
 that together span 2**47 samples or more can wrap the index under an open
 window, which association cannot tell from a marker before it.
 
@@ -246,9 +246,11 @@ Messages
 
 An arrival carries code, channel, tag, epoch, enable count and the CUT and
 overflow flags. Each code has a 4-bit enable count, 0 after reset, which
-advances by one, modulo 16, each time the code's enable is cleared. The
-arrival carries its code's count of the cycle in which it leaves the
-detector.
+advances by one, modulo 16, in the cycle after the first cycle in which the
+code's enable reads clear. A write that leaves the enable as it was does not
+advance it. An arrival carries its code's count of the cycle in which it
+leaves the detector, so an arrival that leaves while the enable reads clear,
+or before, carries the count from before the clear.
 After the updates of all codes for one channel-sample, the detector emits a
 progress marker, after any arrivals of that channel-sample. The marker
 carries:
@@ -638,7 +640,7 @@ ways:
   where the extent starts inside the gap or the gap starts before ``t_a``,
   or when ``gap_lo - t_a`` is at most ``(W + 32L + 256)*4096``, where the gap
   starts inside the extent after ``t_a``. This holds for every gap that
-  ingest accepts, however old the last discontinuity is.
+  ingest accepts, and for a last discontinuity up to 2**47 samples old.
 
 An arrival is handled as follows:
 
@@ -646,6 +648,9 @@ An arrival is handled as follows:
   count of its code, it is dropped and counted in ARR_DROPPED. An arrival
   that left its detector before its code was disabled is therefore dropped,
   also when the code is enabled again before the arrival reaches its window.
+  Both counts are 4 bits, so an arrival that waits through 16 disables of
+  its code or 16 rises of RUN is taken as current. A wait that long needs
+  the sink to stall with the job queue full.
 - With no open window for its code, it opens one with ``t_a`` its tag and the
   current bank.
 - Inside the window, on a channel that has no arrival yet, it is added. On a
@@ -670,15 +675,19 @@ tag unit beyond it directly.
 
 An arrival that opens or joins a window sets GAP when it carries CUT, and
 CAND_OVERFLOW when it carries the overflow flag. A marker with ``disc`` sets
-GAP in every open window whose extent overlaps ``[gap_lo, gap_hi]``, and
-becomes the last discontinuity. A window that opens checks the last
+GAP in every open window whose extent overlaps ``[gap_lo, gap_hi]`` and that
+the same marker does not close, and becomes the last discontinuity. A gap
+that a closing marker reports starts after the close bound, beyond the
+extent, so the exception loses no overlap. A window that opens checks the last
 discontinuity the same way. An arrival whose code or channel is at or above
 N_CODES or N_CH is dropped and counted in ARR_DROPPED.
 
 RUN, CODE_EN, the epoch and the enable count are judged when an arrival
-reaches its window, after every earlier message. When RUN falls or a code is
-disabled, its open window closes as ABORTED, unless its close is already due,
-and a marker neither closes nor sets GAP in a window that is due to abort.
+reaches its window, after every earlier message. A close under the close
+rule becomes due in the cycle in which association takes the marker that
+passes the bound. When RUN falls or a code is disabled, its open window
+closes as ABORTED, unless its close is already due, and a marker neither
+closes nor sets GAP in a window that is due to abort.
 The abort stays due until its close has left, also when RUN or the enable is
 set again before that. Closes leave in the order in which they became due, in
 code order among closes due at once, at least 8 cycles apart. An arrival for a

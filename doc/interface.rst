@@ -350,6 +350,12 @@ RUN falling          the access phase of the CTRL write that clears RUN
 a code disabled      the access phase of the CODE_EN write that clears the code's enable
 ===================  ==========================================================================
 
+A RUN fall or a disable that comes after the handshake of a window's closing
+frame, but before association has taken that frame's marker (some 550
+cycles at the digitizers' rate, more under input backpressure), finds the
+window either closing under the close rule or still open. Its record is then
+either solved or ABORTED, and a model must accept both.
+
 Measured from this event, the delay to the first beat is T_FIX plus the front
 end's delay from the event to the close. That delay is not constant. The
 detector takes a correlator beat only at the end of its 16-cycle update slot,
