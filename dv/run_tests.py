@@ -66,6 +66,7 @@ TOP_CASES = [
     "reset_mid",
     "reset_in_flight",
     "reset_record",
+    "reset_one_cycle",
     "snr_0db",
     "gap_near",
     "gap_far",

@@ -366,9 +366,9 @@ def mute(samples, channels):
     return out
 
 
-def segment_script(timeline, frames, setup, reset_reads, commit_writes, record_latency):
+def segment_script(timeline, frames, setup, reset_reads, commit_writes, record_latency, block_id=cases.BLOCK_ID):
     # Register script of a case in segments, with its events, commits and resets. The top level
-    # gives its set-up lines, its reset-value reads, its commit writes and its record latency.
+    # gives its set-up lines, its reset-value reads, its commit writes, its record latency and its ID.
     lines = []
 
     def write(after, address, value):
@@ -436,6 +436,8 @@ def segment_script(timeline, frames, setup, reset_reads, commit_writes, record_l
                 # Let every record but the last leave, then reset once the sink has taken part of the last
                 if not segment.records:
                     raise ValueError(f"the reset at frame {segment.end} cuts a record, but its segment gives none")
+                if reset.get("read_id"):
+                    raise ValueError(f"the reset at frame {segment.end} cuts a record and cannot follow a read of ID")
                 # The last record may be finished up to one record latency after the whole ones have
                 # left, and the counters must include it
                 whole = len(segment.records) - 1
@@ -461,6 +463,9 @@ def segment_script(timeline, frames, setup, reset_reads, commit_writes, record_l
                 # Reset while the last frames are still in the pipeline
                 if int(reset.get("delay", 0)):
                     lines.append(f"{segment.end} I {int(reset['delay'])}")
+            if reset.get("read_id"):
+                # Leave ID on prdata as the reset comes, two cycles after the read's access phase
+                read(segment.end, cases.REG_ID, block_id)
             lines.append(f"{segment.end} X {int(reset['reset'])} {int(reset.get('offer_frames', 0))}")
         else:
             counters(frames, segment)

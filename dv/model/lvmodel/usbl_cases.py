@@ -135,7 +135,8 @@ def apb_script(line, config, scene, definition, frames):
     def commit_writes(write, event, after):
         bank_writes(write, event["_bank"].registers, after)
 
-    lines = timeline.segment_script(line, frames, setup, reset_reads, commit_writes, usbl_solve.T_UFIX)
+    lines = timeline.segment_script(line, frames, setup, reset_reads, commit_writes, usbl_solve.T_UFIX,
+                                    block_id=BLOCK_ID)
     return timeline.irq_lines(lines, definition.get("irq_checks"), line.segments, frames)
 
 
