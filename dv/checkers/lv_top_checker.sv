@@ -81,8 +81,16 @@ module lv_top_checker
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access)
   else $error("pslverr outside the access phase");
 
+  // Skip the first cycle after reset, where prdata has taken its reset value. A reset can last a
+  // single edge, and $past then gives the value from before the reset.
   a_apb_rdata :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(setup) |-> $stable(prdata))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      setup
+  ) |-> $stable(
+      prdata
+  ))
   else $error("prdata changed outside a setup phase");
 
   a_apb_known :
