@@ -41,6 +41,8 @@ module lv_tb_trace (
     if (!rst_n) begin
       preds_logged <= 1'b0;
     end else if (fd != 0) begin
+      // Mark the first cycle after each reset, where a segment of the trace starts
+      if (!preds_logged) $fdisplay(fd, "R %0d", lv_tb.cycle);
       if (lv_tb.u_dut.jobs.valid && lv_tb.u_dut.jobs.ready) begin
         $fdisplay(fd, "J %0d %0d %0d", lv_tb.cycle, lv_tb.u_dut.jobs.data.code,
                   lv_tb.u_dut.jobs.data.flags.aborted);

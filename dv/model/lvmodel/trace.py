@@ -108,6 +108,8 @@ def read_seen(path):
         try:
             kind = parts[0]
             cycle = int(parts[1])
+            if kind == "R":
+                continue
             if kind == "J":
                 jobs.append(Seen(cycle, int(parts[2]), bool(int(parts[3])), preds))
             elif kind == "P":

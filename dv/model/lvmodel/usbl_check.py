@@ -27,8 +27,7 @@ def read_engine(path):
     main_writes = {}
     long_writes = {}
     preds = {}
-    segment = 0
-    last = -1
+    segment = -1
     for number, line in enumerate(path.read_text().splitlines(), 1):
         parts = line.split()
         if not parts:
@@ -36,9 +35,12 @@ def read_engine(path):
         try:
             kind = parts[0]
             cycle = int(parts[1])
-            if cycle < last:
+            # Start a segment at each reset mark, also where nothing ran before the reset
+            if kind == "R":
                 segment += 1
-            last = cycle
+                continue
+            if segment < 0:
+                raise ValueError("an engine event before the first reset mark")
             if kind == "J":
                 continue
             if kind == "P":
