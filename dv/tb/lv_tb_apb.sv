@@ -53,6 +53,7 @@ module lv_tb_apb (
     int unsigned  count;
     int unsigned  extra_frames;
     int unsigned  beats;
+    bit           chain;
   } access_t;
 
   localparam logic [11:0] CTRL_ADDR = 12'h004;
@@ -103,12 +104,14 @@ module lv_tb_apb (
       access.count = 0;
       access.extra_frames = 0;
       access.beats = 0;
-      if (kind == "W") begin
+      access.chain = 1'b0;
+      if (kind == "W" || kind == "C") begin
         if ($sscanf(line, "%d %s %h %h", after, kind, addr, data) != 4)
           $fatal(1, "apb: malformed write '%s'", line);
-        access.kind = ACCESS_WRITE;
-        access.addr = addr;
-        access.data = data;
+        access.kind  = ACCESS_WRITE;
+        access.addr  = addr;
+        access.data  = data;
+        access.chain = kind == "C";
       end else if (kind == "S") begin
         if ($sscanf(line, "%d %s %h %h %h", after, kind, addr, data, strobe) != 5)
           $fatal(1, "apb: malformed strobe write '%s'", line);
@@ -397,6 +400,21 @@ module lv_tb_apb (
                 end
               end
             endcase
+
+            // Start a chained transfer's setup phase in the edge that ends this access phase
+            if (script[position].chain) begin
+              if (due(position + 1) && is_transfer(script[position+1].kind)) begin
+                paddr  <= script[position+1].addr;
+                pwrite <= is_write(script[position+1].kind);
+                pwdata <= script[position+1].data;
+                pstrb  <= strobe_of(script[position+1]);
+                psel   <= 1'b1;
+                phase  <= PHASE_SETUP;
+              end else begin
+                $display("apb: ERROR access %0d cannot follow the chained write at once", position + 1);
+                errors <= errors + 1;
+              end
+            end
           end
         end
       endcase
