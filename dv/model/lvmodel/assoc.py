@@ -5,6 +5,8 @@ from .frontend import FRAC, TAG_MOD, signed, tag_diff
 RATE = 192000
 WINDOW_MAX = (1 << 20) - 1
 CABLE_RANGE = 256
+# The close rule reads a marker this far before t_a as early, and anything else as late
+CLOSE_EARLY = 1 << 34
 
 
 def bank_window(aperture, speed):
@@ -19,6 +21,11 @@ def phase_window(window):
 
 def bank_scale(speed):
     return (speed * (1 << 25) + RATE) // (2 * RATE)
+
+
+def close_offset(time, t_a):
+    offset = (time - t_a) % TAG_MOD
+    return offset - TAG_MOD if offset >= TAG_MOD - CLOSE_EARLY else offset
 
 
 class Bank:
@@ -41,6 +48,7 @@ class Window:
         self.gap = False
         self.duplicate = False
         self.overflow = False
+        self.due = False
 
 
 class Association:
@@ -55,6 +63,7 @@ class Association:
         self.windows = {}
         self.last_disc = None
         self.jobs = []
+        self.due = []
         self.arr_dropped = 0
         self.duplicates = 0
 
@@ -64,23 +73,37 @@ class Association:
     def guard(self, code):
         return (4 * self.config.code_len[code] + self.config.w_det + 2) * 8 + CABLE_RANGE
 
-    def extent(self, window):
-        length = self.config.code_len[window.code]
-        low = (window.t_a - self.guard(window.code) * FRAC) % TAG_MOD
-        high = (window.t_a + (self.span(window.bank) + 32 * length + CABLE_RANGE) * FRAC) % TAG_MOD
-        return low, high
-
     def overlaps(self, window, gap_lo, gap_hi):
-        low, high = self.extent(window)
-        return tag_diff(gap_hi, low) >= 0 and tag_diff(high, gap_lo) >= 0
-
-    def close_bound(self, window):
+        # Take gap_hi - t_a as a signed and an unsigned part, so a gap of any accepted length is read right
         length = self.config.code_len[window.code]
-        margin = self.span(window.bank) + 64 * length + 8 * self.config.w_det + 320
-        return (window.t_a + margin * FRAC) % TAG_MOD
+        low = tag_diff(gap_lo, window.t_a)
+        high = low + (gap_hi - gap_lo) % TAG_MOD
+        reach = (self.span(window.bank) + 32 * length + CABLE_RANGE) * FRAC
+        return high >= -self.guard(window.code) * FRAC and low <= reach
+
+    def close_margin(self, window):
+        length = self.config.code_len[window.code]
+        return (self.span(window.bank) + 64 * length + 8 * self.config.w_det + 320) * FRAC
+
+    def make_due(self, window, aborted, position):
+        window.due = True
+        self.due.append((window, aborted, position))
+
+    def leave(self):
+        # Let the due closes leave in the order in which they became due
+        while self.due:
+            window, aborted, position = self.due.pop(0)
+            del self.windows[window.code]
+            self.close(window, aborted, position)
+
+    def wait_for_close(self, code):
+        window = self.windows.get(code)
+        if window is not None and window.due:
+            self.leave()
 
     def on_arrival(self, message):
         code = message["code"]
+        self.wait_for_close(code)
         enabled = (self.config.code_en >> code) & 1
         if not self.run or not enabled or message["epoch"] != self.config.epoch:
             self.arr_dropped += 1
@@ -108,17 +131,18 @@ class Association:
             window.overflow = True
 
     def on_marker(self, message):
+        # Skip windows that are due to abort
         if message["disc"]:
             span = (message["gap_lo"], message["gap_hi"])
             for window in self.windows.values():
-                if self.overlaps(window, *span):
+                if not window.due and self.overlaps(window, *span):
                     window.gap = True
             self.last_disc = span
         for code in sorted(self.windows):
             window = self.windows[code]
-            if tag_diff(message["time"], self.close_bound(window)) > 0:
-                self.close(window, False, message["position"])
-                del self.windows[code]
+            if not window.due and close_offset(message["time"], window.t_a) > self.close_margin(window):
+                self.make_due(window, False, message["position"])
+        self.leave()
 
     def close(self, window, aborted, position):
         reference = None
@@ -158,4 +182,5 @@ class Association:
                 self.on_arrival(message)
             else:
                 self.on_marker(message)
+        self.leave()
         return self.jobs

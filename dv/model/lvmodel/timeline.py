@@ -81,6 +81,13 @@ class Timeline:
         self.segments.append(self.make_segment(first, self.frames, stopped, current))
         self.resets = [event for event in events if "reset" in event]
 
+        # Check that a chained write has a write of the same frame to follow it
+        for event, following in zip(events, events[1:] + [{}]):
+            if event.get("chain") and not (following.get("frame") == event["frame"]
+                                           and any(key in following for key in ("run", "code_en"))):
+                self.problems.append(f"the chained write at frame {event['frame']} has no CTRL or CODE_EN "
+                                     "write of its frame after it")
+
     def make_segment(self, first, end, stopped, events):
         segment = Segment(len(self.segments), first, end, stopped)
         segment.events = events
@@ -88,31 +95,37 @@ class Timeline:
 
     # Decide RUN, epoch and code enables of every frame in a segment
     def schedule(self, segment):
-        run_at = {segment.first + segment.stopped_frames: 1}
+        run_at = {}
         enables_at = {}
         for event in segment.events:
             if "run" in event:
-                run_at[event["frame"]] = int(event["run"])
+                run_at.setdefault(event["frame"], []).append(int(event["run"]))
             if "code_en" in event:
-                enables_at[event["frame"]] = int(event["code_en"])
+                enables_at.setdefault(event["frame"], []).append(int(event["code_en"]))
+        run_at.setdefault(segment.first + segment.stopped_frames, [1])
         run = 0
         epoch = 0
         code_en = self.config.code_en
+        cleared = 0
         accepted = []
         epochs = []
         starts = []
         enables = []
+        resets = []
         stopped = []
         rising = False
         for position in range(segment.first, segment.end):
-            if position in run_at:
-                if run_at[position] and not run:
+            # Writes between two frames act in order, so a bit cleared and set again still restarts
+            for value in run_at.get(position, []):
+                if value and not run:
                     epoch = (epoch + 1) % EPOCHS
                     rising = True
-                run = run_at[position]
+                run = value
+
             # The detector side of a code change lands one frame early, like association
-            if position + IN_FLIGHT in enables_at:
-                code_en = enables_at[position + IN_FLIGHT]
+            for value in enables_at.get(position + IN_FLIGHT, []):
+                cleared |= code_en & ~value
+                code_en = value
             if not run:
                 stopped.append(position)
                 continue
@@ -120,8 +133,10 @@ class Timeline:
             epochs.append(epoch)
             starts.append(rising)
             enables.append(code_en)
+            resets.append(cleared)
             rising = False
-        return accepted, epochs, starts, enables, stopped
+            cleared = 0
+        return accepted, epochs, starts, enables, resets, stopped
 
     def make_front_end(self, indices, samples, config, positions, starts):
         return TimelineFrontEnd(indices, samples, config, positions, starts)
@@ -130,13 +145,13 @@ class Timeline:
         return TimelineAssociation(config, first_bank, self)
 
     def run_segment(self, segment, indices, samples, first_bank):
-        accepted, epochs, starts, enables, stopped = self.schedule(segment)
+        accepted, epochs, starts, enables, resets, stopped = self.schedule(segment)
         segment.stopped = stopped
         config = copy.copy(self.config)
         sub_indices = [indices[p] for p in accepted]
         sub_samples = samples[accepted] if accepted else np.zeros((0, config.channels), dtype=np.int64)
         front = self.make_front_end(sub_indices, sub_samples, config, accepted, starts)
-        messages = front.timeline_messages(epochs, enables)
+        messages = front.timeline_messages(epochs, enables, resets)
         segment.front = front
         segment.messages = messages
 
@@ -158,6 +173,7 @@ class Timeline:
                 association.on_marker(message)
         while pending:
             association.apply(pending.pop(0)[1])
+        association.leave()
         segment.association = association
         segment.jobs = association.jobs
         segment.open_at_end = len(association.windows)
@@ -217,7 +233,7 @@ class TimelineFrontEnd(frontend.FrontEnd):
         # The Levee-TDOA detector carries no phase
         return None
 
-    def timeline_messages(self, epochs, enables):
+    def timeline_messages(self, epochs, enables, resets):
         config = self.config
         ingest = self.ingest
         out = []
@@ -229,6 +245,13 @@ class TimelineFrontEnd(frontend.FrontEnd):
             position = self.positions[ingest.source[local]]
             if run_len == 0:
                 run_start_lo = ingest.gap_lo[local]
+
+            # Reset every channel of a code that was disabled, also when it is enabled again at once
+            for code in range(config.codes):
+                if (resets[local] >> code) & 1:
+                    for detector in self.detectors[code]:
+                        detector.reset(None)
+
             for code in range(config.codes):
                 detector = self.detectors[code][ch]
                 if not (enables[local] >> code) & 1:
@@ -283,6 +306,7 @@ class TimelineAssociation(assoc.Association):
                                           f"{self.freed_at}, which frees the bank of a waiting commit")
 
     def on_arrival(self, message):
+        self.wait_for_close(message["code"])
         if message["code"] not in self.windows:
             self.take_waiting(message["position"])
         before = set(self.windows)
@@ -310,8 +334,9 @@ class TimelineAssociation(assoc.Association):
 
     def abort(self, codes, position):
         for code in sorted(codes):
-            if code in self.windows:
-                self.close(self.windows.pop(code), True, position)
+            window = self.windows.get(code)
+            if window is not None and not window.due:
+                self.make_due(window, True, position)
 
     def bank_in_use(self, number, position):
         if any(window.bank.number == number for window in self.windows.values()):
@@ -357,6 +382,10 @@ class TimelineAssociation(assoc.Association):
             else:
                 self.bank = bank
 
+        # Hold the aborts of a chained write until the write after it, which follows at once
+        if not event.get("chain"):
+            self.leave()
+
 
 def mute(samples, channels):
     # Silence hydrophones that hear nothing, as a dead or buried sensor would
@@ -376,6 +405,9 @@ def segment_script(timeline, frames, setup, reset_reads, commit_writes, record_l
 
     def read(after, address, value, mask=0xFFFFFFFF):
         lines.append(f"{after} R {address:03x} {value & 0xFFFFFFFF:08x} {mask:08x}")
+
+    def chained(after, address, value):
+        lines.append(f"{after} C {address:03x} {value & 0xFFFFFFFF:08x}")
 
     def status(after, run, epoch):
         mask = cases.STATUS_RUN | cases.STATUS_EPOCH_MASK
@@ -402,15 +434,22 @@ def segment_script(timeline, frames, setup, reset_reads, commit_writes, record_l
                 lines.append(f"{after} D {records_before + int(event['wait_records'])}")
             if "idle" in event:
                 lines.append(f"{after} I {int(event['idle'])}")
+            # Give a chained write no read-back, so the next write's access phase follows at once
             if "code_en" in event:
-                write(after, cases.REG_CODE_EN, int(event["code_en"]))
-                read(after, cases.REG_CODE_EN, int(event["code_en"]))
+                if event.get("chain"):
+                    chained(after, cases.REG_CODE_EN, int(event["code_en"]))
+                else:
+                    write(after, cases.REG_CODE_EN, int(event["code_en"]))
+                    read(after, cases.REG_CODE_EN, int(event["code_en"]))
             if "run" in event:
                 run = bool(int(event["run"]))
                 if run:
                     epoch = (epoch + 1) % EPOCHS
-                write(after, cases.REG_CTRL, int(run))
-                status(after, run, epoch)
+                if event.get("chain"):
+                    chained(after, cases.REG_CTRL, int(run))
+                else:
+                    write(after, cases.REG_CTRL, int(run))
+                    status(after, run, epoch)
             if "commit" in event:
                 commit_writes(write, event, after)
                 write(after, cases.REG_CTRL, int(run) | 2)
