@@ -77,7 +77,13 @@ def m255_set():
     return [u[(q * np.arange(255)) % 255] for q in M255_DECIMATIONS]
 
 
+# The 7-chip Barker code, whose aperiodic sidelobes are all at most one chip
+BARKER7 = [0, 0, 0, 1, 1, 0, 1]
+
+
 def code_chips(family, member):
+    if family == "barker7":
+        return np.array(BARKER7, dtype=np.uint8)
     if family == "kasami63":
         return kasami_small_set()[member]
     if family == "gold127":
@@ -152,6 +158,21 @@ def tag_error(tag, arrival):
     if units >= TAG_MODULUS // 2:
         units -= TAG_MODULUS
     return units / TAG_FRAC - (arrival - whole)
+
+
+def unwrapped_offsets(indices, start):
+    # Sum the signed 48-bit steps between frames, exactly, as sample offsets from start
+    out = np.empty(len(indices), dtype=np.int64)
+    offset = 0
+    last = start
+    for position, index in enumerate(indices):
+        step = (index - last) % INDEX_MODULUS
+        if step >= INDEX_MODULUS // 2:
+            step -= INDEX_MODULUS
+        offset += step
+        last = index
+        out[position] = offset
+    return out
 
 
 def quantize_coordinate(metres):
@@ -327,15 +348,9 @@ class Scene:
         return indices
 
     def time_of(self, indices):
-        # Unwrap indices to absolute sample times
-        out = np.empty(len(indices), dtype=float)
-        base = self.start_index
-        for position, index in enumerate(indices):
-            delta = (index - base) % INDEX_MODULUS
-            if delta >= INDEX_MODULUS // 2:
-                delta -= INDEX_MODULUS
-            out[position] = base + delta
-        return out
+        # Unwrap indices to absolute sample times, one frame at a time, so a gap of up to 2**47 - 1 moves
+        # time forward
+        return self.start_index + unwrapped_offsets(indices, self.start_index).astype(float)
 
     def ping_wave(self, ping, times, delay, gain, turn=0.0):
         if self.waveform == "shaped":

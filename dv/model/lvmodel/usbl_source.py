@@ -117,8 +117,8 @@ class Scene(signal.Scene):
             metres = np.linalg.norm(b - source[None, :], axis=1) - source_range
         return metres / self.true_speed * signal.SAMPLE_RATE
 
-    def relative_arrivals(self, ping):
-        return ping.offset + self.path_samples(ping.direction, ping.range) + ping.channel_delay
+    def relative_arrivals(self, ping, base=0):
+        return (ping.offset - base) + self.path_samples(ping.direction, ping.range) + ping.channel_delay
 
     def arrivals(self, ping):
         return self.origin + self.relative_arrivals(ping)
@@ -129,9 +129,9 @@ class Scene(signal.Scene):
         source_range = echo.get("range", ping.range if "direction" not in echo else None)
         return unit_vector, source_range
 
-    def relative_echo_arrivals(self, ping):
+    def relative_echo_arrivals(self, ping, base=0):
         lag = float(ping.echo["delay_ms"]) * 1e-3 * signal.SAMPLE_RATE
-        return ping.offset + lag + self.path_samples(*self.echo_path(ping)) + ping.channel_delay
+        return (ping.offset - base) + lag + self.path_samples(*self.echo_path(ping)) + ping.channel_delay
 
     def align_fraction_sweep(self):
         # As the Levee-TDOA sweep, on times from the origin
@@ -155,13 +155,8 @@ class Scene(signal.Scene):
 
     def relative_times(self, indices):
         # Exact sample times from the origin, unwrapped as Scene.time_of does
-        out = np.empty(len(indices), dtype=float)
-        for position, index in enumerate(indices):
-            delta = (index - self.start_index) % signal.INDEX_MODULUS
-            if delta >= signal.INDEX_MODULUS // 2:
-                delta -= signal.INDEX_MODULUS
-            out[position] = delta + self.start_index % DECIMATION
-        return out
+        offsets = signal.unwrapped_offsets(indices, self.start_index)
+        return (offsets + self.start_index % DECIMATION).astype(float)
 
     # Synthesis
 
@@ -180,10 +175,15 @@ class Scene(signal.Scene):
         if ch in self.silent:
             return out
         turn = self.trim_turn(ch)
-        delay = self.relative_arrivals(ping)[ch] + self.cable_samples(ch)
+
+        # Take whole multiples of 2**32 samples off both times and delays, because after a gap near
+        # 2**47 samples float64 holds them only to 1/32 sample
+        base = math.floor(ping.offset) - math.floor(ping.offset) % (1 << 32)
+        times = times - base
+        delay = self.relative_arrivals(ping, base)[ch] + self.cable_samples(ch)
         out += self.ping_wave(ping, times, self.doppler_delay(ping, times, delay), ping.amplitude, turn)
         if ping.echo:
-            echo_delay = self.relative_echo_arrivals(ping)[ch] + self.cable_samples(ch)
+            echo_delay = self.relative_echo_arrivals(ping, base)[ch] + self.cable_samples(ch)
             gain = ping.amplitude * 10.0 ** (float(ping.echo["gain_db"]) / 20.0)
             out += self.ping_wave(ping, times, self.doppler_delay(ping, times, echo_delay), gain,
                                   turn + signal.echo_phase(ping.echo))
