@@ -536,3 +536,14 @@ unit-assoc-phase-full unit-assoc-phase-proof: unit-assoc-phase-%:
 		|| (tail -30 $(BUILD)/assoc_phase/$*/build.log; exit 1)
 	$(BUILD)/assoc_phase/$*/Vtb +verilator+rand+reset+2 \
 		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/assoc_phase_$*.dat)
+
+# Run starts on every decimation phase, at the proof size with the checkers bound
+.PHONY: unit-run-start
+unit-run-start:
+	@mkdir -p $(BUILD)/run_start
+	@echo "run-start: building lv_top at the proof size"
+	$(VERILATOR_BUILD) --top-module lv_run_start_tb -Mdir $(BUILD)/run_start -o Vtb $(PROOF_PARAMS) \
+		-f dv/unit/run_start/lv_run_start_tb.f > $(BUILD)/run_start/build.log 2>&1 \
+		|| (tail -30 $(BUILD)/run_start/build.log; exit 1)
+	$(BUILD)/run_start/Vtb +verilator+rand+reset+2 \
+		$(if $(COVERAGE_DIR),+verilator+coverage+file+$(COVERAGE_DIR)/run_start.dat)

@@ -37,6 +37,7 @@ UNIT_TESTS = {
     "unit_assoc_full": ["make --no-print-directory unit-assoc-full JOBS=2"],
     "unit_assoc_proof": ["make --no-print-directory unit-assoc-proof JOBS=2"],
     "unit_assoc_phase": ["make --no-print-directory unit-assoc-phase JOBS=2"],
+    "unit_run_start": ["make --no-print-directory unit-run-start JOBS=2"],
     "unit_solver_program": ["make --no-print-directory unit-solver-program"],
     "unit_solve": ["make --no-print-directory unit-solve JOBS=2"],
     "tables": ["make --no-print-directory check-tables"],
