@@ -66,6 +66,12 @@ module lv_ddc_mixer #(
   logic frame_last;
   logic job_has_out;
   ddc_meta_t job_meta;
+  logic frame_first;
+  logic frame_has_out;
+
+  // Run start owed to the next channel-sample
+  logic start_owed;
+  index_t start_gap_lo;
 
   // Mixer pipeline
   logic in_valid;
@@ -153,6 +159,8 @@ module lv_ddc_mixer #(
   assign accept = samples.valid && samples.ready;
   assign beat = samples.data;
   assign frame_last = beat_pos == POS_W'(N_CH - 1);
+  assign frame_first = accept && beat_pos == '0;
+  assign frame_has_out = {1'b0, beat.index[CH_W-1:0]} < CH_COUNT;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -163,8 +171,8 @@ module lv_ddc_mixer #(
       if (accept) begin
         beat_pos <= frame_last ? '0 : beat_pos + 1'b1;
       end
-      if (accept && beat_pos == '0) begin
-        job_has_out <= {1'b0, beat.index[CH_W-1:0]} < CH_COUNT;
+      if (frame_first) begin
+        job_has_out <= frame_has_out;
         frame_open  <= 1'b1;
       end else if (mixed.take) begin
         frame_open <= 1'b0;
@@ -172,14 +180,37 @@ module lv_ddc_mixer #(
     end
   end
 
+  // Hold a run start that falls on a frame without a channel-sample
+  // Below eight channels the next channel-sample carries run_len 0 and the
+  // gap_lo of the earliest such start, or the detector would miss the
+  // discontinuity. With eight channels every frame has an output, so this
+  // logic is constant there.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_owed <= 1'b0;
+    end else if (frame_first) begin
+      if (frame_has_out) begin
+        start_owed <= 1'b0;
+      end else if (beat.run_len == '0) begin
+        start_owed <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (frame_first && !frame_has_out && !start_owed && beat.run_len == '0) begin
+      start_gap_lo <= beat.gap_lo;
+    end
+  end
+
   // Capture frame fields
   always_ff @(posedge clk) begin
-    if (accept && beat_pos == '0) begin
+    if (frame_first) begin
       job_meta.ch <= beat.index[CH_W-1:0];
       job_meta.index <= beat.index;
-      job_meta.run_len <= beat.run_len;
+      job_meta.run_len <= start_owed ? '0 : beat.run_len;
       job_meta.epoch <= beat.epoch;
-      job_meta.gap_lo <= beat.gap_lo;
+      job_meta.gap_lo <= start_owed ? start_gap_lo : beat.gap_lo;
     end
     if (accept && CH_W'(beat_pos) == beat.index[CH_W-1:0]) begin
       job_meta.tag <= beat.tag - GROUP_DELAY;

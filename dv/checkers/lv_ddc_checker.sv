@@ -33,6 +33,7 @@ module lv_ddc_checker
 
   logic beat;
   logic frame_done;
+  logic frame_has_out;
   logic out_beat;
   logic stalled;
   logic [3:0] control;
@@ -46,6 +47,11 @@ module lv_ddc_checker
   logic [QUEUE_W-1:0] exp_tail;
   logic [QUEUE_W:0] exp_count;
 
+  // Run start not yet carried by a channel-sample
+  logic start_owed;
+  index_t start_gap_lo;
+  sample_beat_t frame_expected;
+
   // Start times of jobs in the filter
   logic [TIMER_W-1:0] started[2];
   logic job_head;
@@ -53,6 +59,7 @@ module lv_ddc_checker
 
   assign beat = samples_valid && samples_ready;
   assign frame_done = beat && samples_data.ch == CH_W'(N_CH - 1);
+  assign frame_has_out = {1'b0, samples_data.index[CH_W-1:0]} < (CH_W + 1)'(N_CH);
   assign out_beat = baseband_valid && baseband_ready;
   assign control = {samples_ready, baseband_valid, take, result_push};
   assign stalled = baseband_valid && !baseband_ready;
@@ -78,14 +85,13 @@ module lv_ddc_checker
       end else begin
         waiting <= '0;
       end
-      if (frame_done && {1'b0, samples_data.index[CH_W-1:0]} < (CH_W + 1)'(N_CH)) begin
+      if (frame_done && frame_has_out) begin
         exp_tail <= exp_tail + 1'b1;
       end
       if (out_beat) begin
         exp_head <= exp_head + 1'b1;
       end
-      exp_count <= exp_count
-          + (QUEUE_W + 1)'(frame_done && {1'b0, samples_data.index[CH_W-1:0]} < (CH_W + 1)'(N_CH))
+      exp_count <= exp_count + (QUEUE_W + 1)'(frame_done && frame_has_out)
           - (QUEUE_W + 1)'(out_beat);
       if (take && job_has_out) begin
         job_tail <= !job_tail;
@@ -96,9 +102,30 @@ module lv_ddc_checker
     end
   end
 
+  // Carry a run start without a channel-sample to the next one
+  always_comb begin
+    frame_expected = samples_data;
+    if (start_owed) begin
+      frame_expected.run_len = '0;
+      frame_expected.gap_lo  = start_gap_lo;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_owed   <= 1'b0;
+      start_gap_lo <= '0;
+    end else if (frame_done && frame_has_out) begin
+      start_owed <= 1'b0;
+    end else if (frame_done && samples_data.run_len == '0 && !start_owed) begin
+      start_owed   <= 1'b1;
+      start_gap_lo <= samples_data.gap_lo;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (frame_done) begin
-      expected[exp_tail] <= samples_data;
+      expected[exp_tail] <= frame_expected;
     end
     if (take && job_has_out) begin
       started[job_tail] <= now;
