@@ -15,6 +15,21 @@ foreach corner {WC BC} {
   puts $report [format "hold_tns %s %.2f" $corner $hold_tns]
 }
 
+# Write the worst paths through the memory macros at each corner
+set macro_cells [get_cells -hierarchical -filter "ref_name =~ fakeram7_* || ref_name =~ fakeregfile_*"]
+if {[llength $macro_cells]} {
+  set macro_outputs [get_pins -of_objects $macro_cells -filter "direction == output"]
+  set macro_inputs [get_pins -of_objects $macro_cells -filter "direction == input"]
+  sta::redirect_file_begin $::env(REPORTS_DIR)/macro_paths.rpt
+  foreach corner {WC BC} {
+    foreach kind {max min} {
+      report_checks -corner $corner -path_delay $kind -through $macro_outputs -format full -digits 1
+      report_checks -corner $corner -path_delay $kind -to $macro_inputs -format full -digits 1
+    }
+  }
+  sta::redirect_file_end
+}
+
 # Count signal nets with two pins or more, and those without wires
 set block [ord::get_db_block]
 set signal_nets 0
