@@ -59,6 +59,14 @@ ifneq ($(filter regs usbl_regs,$(UNIT)),)
 export CORE_UTILIZATION = 35
 endif
 
+# Repair hold to 60 ps in the Levee-USBL register block, because its hold
+# slack falls by about 30 ps from the global routes to the extracted wires.
+# With no margin the write data of its record queue RAM missed hold by 18.6 ps
+# at the fast corner, and with 30 ps by 1.4 ps.
+ifeq ($(UNIT),usbl_regs)
+export HOLD_SLACK_MARGIN = 60
+endif
+
 # Place the DDC's four history RAMs by hand, away from the supply straps.
 ifeq ($(UNIT),ddc)
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)ddc_macros.tcl
