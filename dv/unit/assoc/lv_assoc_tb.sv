@@ -813,6 +813,56 @@ module lv_assoc_tb #(
     end_test();
   endtask
 
+  // Open a window on every channel of every code
+  task automatic open_every_window(input tag_t t_a);
+    for (int code = 0; code < N_CODES; code++) begin
+      for (int ch = 0; ch < N_CH; ch++) send(arrival(code, ch, tag_add(t_a, (ch * 23 + code) * 4096)));
+    end
+    drain();
+  endtask
+
+  // Send one arrival of every code, the highest code first, and close them
+  task automatic send_new_pings(input tag_t t_a);
+    tag_t last;
+    last = t_a;
+    for (int code = N_CODES - 1; code >= 0; code--) begin
+      send(arrival(code, code % N_CH, tag_add(t_a, code * 4096)));
+      if (tag_sub(far_marker(t_a, code, 0), last) > 0) last = far_marker(t_a, code, 0);
+    end
+    send(marker(tag_add(last, N_CODES * 4096)));
+  endtask
+
+  task automatic test_abort_return();
+    tag_t t_a;
+    begin_test("abort_return");
+
+    // Drop RUN for one cycle, as short as the unit can see it
+    t_a = BASE;
+    open_every_window(t_a);
+    cfg.run <= 1'b0;
+    @(posedge clk);
+    model_abort();
+    cfg.run   <= 1'b1;
+    cfg.epoch <= 4'd4;
+    @(posedge clk);
+    send_new_pings(tag_add(t_a, 4096 * 300));
+    drain();
+    expect_flag("one job per code after RUN returned", jobs_seen == 2 * N_CODES, 1'b1);
+
+    // Clear every enable for the two cycles of two register writes
+    t_a = tag_add(BASE, PING_STEP);
+    open_every_window(t_a);
+    cfg.code_en <= '0;
+    clocks(2);
+    model_abort();
+    cfg.code_en <= '1;
+    @(posedge clk);
+    send_new_pings(tag_add(t_a, 4096 * 300));
+    drain();
+    expect_flag("one job per code after the enables returned", jobs_seen == 4 * N_CODES, 1'b1);
+    end_test();
+  endtask
+
   task automatic test_drops();
     det_phase_msg_t msg;
     tag_t t_a;
@@ -1122,6 +1172,7 @@ module lv_assoc_tb #(
     test_cut_overflow();
     test_abort_run();
     test_abort_code();
+    test_abort_return();
     test_drops();
     test_multi_close();
     test_reference();
