@@ -194,8 +194,11 @@ module lv_assoc #(
     for (int c = 0; c < N_CODES; c++) issue_hit[c] = issue_code == CODE_W'(c);
   end
 
-  // Arrivals also wait for their own window to leave the close queue
-  assign issue_blocked = |(issue_hit & (code_busy | close_head_hit | (win_queued & {N_CODES{!head_marker}})));
+  // Hold arrivals until the close of their own window has left, an abort included
+  logic [N_CODES-1:0] abort_due;
+
+  assign issue_blocked = |(issue_hit & (code_busy | close_head_hit
+      | ((win_queued | abort_due) & {N_CODES{!head_marker}})));
   assign issue = head_valid && !issue_blocked;
   assign head_pop = issue && (!head_marker || scan_code == CODE_W'(N_CODES - 1));
   assign issue_idx = (issue_hit != '0) ? CODE_IDX_W'(issue_code) : '0;
@@ -399,7 +402,7 @@ module lv_assoc #(
   logic c_ch_ok;
   logic arrival_live;
   logic arrival_allowed;
-  logic [N_CODES-1:0] abort_due;
+  logic [N_CODES-1:0] abort_held;
   logic marker_live;
   logic do_open;
   logic do_add;
@@ -422,9 +425,10 @@ module lv_assoc #(
   assign c_idx = c_code_ok ? CODE_IDX_W'(c_op.code) : '0;
   assign c_ch_idx = c_ch_ok ? CH_IDX_W'(c_op.ch) : '0;
 
+  // Keep an abort due until it is queued, also when RUN or the enable returns first
   always_comb begin
     for (int c = 0; c < N_CODES; c++) begin
-      abort_due[c] = win_open[c] && !win_queued[c] && (!cfg.run || !cfg.code_en[c]);
+      abort_due[c] = win_open[c] && !win_queued[c] && (abort_held[c] || !cfg.run || !cfg.code_en[c]);
     end
   end
 
@@ -468,6 +472,17 @@ module lv_assoc #(
   assign close_push = do_close || abort_push;
   assign close_req.code = do_close ? c_op.code : abort_code;
   assign close_req.aborted = !do_close;
+
+  // Hold the aborts not queued this cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_held <= '0;
+    end else begin
+      for (int c = 0; c < N_CODES; c++) begin
+        abort_held[c] <= abort_due[c] && !(abort_push && abort_code == CODE_W'(c));
+      end
+    end
+  end
 
   lv_fifo #(
       .payload_t(close_req_t),
