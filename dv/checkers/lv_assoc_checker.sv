@@ -168,11 +168,22 @@ module lv_assoc_checker #(
   logic [N_CODES-1:0] must_abort;
   logic [ WAIT_W-1:0] wait_count [N_CODES];
 
-  function automatic logic signed [TAG_W-1:0] close_edge(input int unsigned code);
+  function automatic logic [TAG_W-1:0] close_edge(input int unsigned code);
     logic [TAG_W-1:0] samples;
     samples = span(geom_window[win_bank[code]]) + TAG_W'(64 * code_len[code]) + TAG_W'(8 * w_det) +
         TAG_W'(CLOSE_MARGIN);
-    return signed'(samples << FRAC_W);
+    return samples << FRAC_W;
+  endfunction
+
+  // Read a marker against a window from -2**34 up, so that a marker past a
+  // gap of up to 2**47 - 1 samples still lies after the window
+  localparam int unsigned BEHIND_W = 34;
+
+  function automatic logic marker_past(input tag_t marker_time, input tag_t t_a,
+                                       input logic [TAG_W-1:0] edge_offset);
+    logic [TAG_W-1:0] diff;
+    diff = marker_time - t_a;
+    return !(&diff[TAG_W-1:BEHIND_W]) && diff > edge_offset;
   endfunction
 
   for (genvar c = 0; c < N_CODES; c++) begin : g_close
@@ -180,10 +191,8 @@ module lv_assoc_checker #(
     logic abort_now;
 
     assign issue_due = issue && issue_marker && issue_code == CODE_W'(c) && win_open[c]
-        && !win_queued[c] && run && code_en[c] && tag_diff(
-        issue_time, win_t_a[c]
-    ) > close_edge(
-        c
+        && !win_queued[c] && run && code_en[c] && marker_past(
+        issue_time, win_t_a[c], close_edge(c)
     );
     assign abort_now = win_open[c] && !win_queued[c] && (!run || !code_en[c]);
 

@@ -237,12 +237,27 @@ module lv_assoc_tb #(
   int expected_dropped;
   int expected_duplicates;
 
+  // Take gap_hi - t_a as the signed gap_lo - t_a plus the unsigned gap_hi - gap_lo
   function automatic bit model_overlap(input int code, input tag_t lo, input tag_t hi);
-    tag_t extent_lo;
-    tag_t extent_hi;
-    extent_lo = tag_add(mwin[code].t_a, -guard_of(code) * longint'(SAMPLE));
-    extent_hi = tag_add(mwin[code].t_a, extent_of(code, mwin[code].bank) * longint'(SAMPLE));
-    return tag_sub(lo, extent_hi) <= 0 && tag_sub(hi, extent_lo) >= 0;
+    tag_t   span;
+    longint lo_offset;
+    longint hi_offset;
+    span = hi - lo;
+    lo_offset = tag_sub(lo, mwin[code].t_a);
+    hi_offset = lo_offset + longint'(span);
+    return lo_offset <= extent_of(code, mwin[code].bank) * longint'(SAMPLE)
+        && hi_offset >= -guard_of(code) * longint'(SAMPLE);
+  endfunction
+
+  // Read a marker against a window from -2**34 up, so that a marker past a
+  // gap of up to 2**47 - 1 samples still lies after the window
+  localparam int unsigned BEHIND_W = 34;
+
+  function automatic longint marker_offset(input tag_t time_tag, input tag_t t_a);
+    tag_t diff;
+    diff = time_tag - t_a;
+    if (&diff[TAG_W-1:BEHIND_W]) return longint'(diff) - (longint'(1) <<< TAG_W);
+    return longint'(diff);
   endfunction
 
   function automatic void model_reset();
@@ -343,7 +358,7 @@ module lv_assoc_tb #(
       for (int c = 0; c < N_CODES; c++) begin
         if (mwin[c].open) begin
           if (msg.disc && model_overlap(c, msg.gap_lo, msg.gap_hi)) mwin[c].gap = 1'b1;
-          if (tag_sub(
+          if (marker_offset(
                   msg.time_tag, mwin[c].t_a
               ) > close_of(
                   c, mwin[c].bank
@@ -863,6 +878,57 @@ module lv_assoc_tb #(
     end_test();
   endtask
 
+  // Cut a ping with gaps up to the longest that ingest accepts
+  task automatic test_long_gap();
+    longint gaps[6];
+    tag_t t_a;
+    tag_t gap_lo;
+    tag_t gap_hi;
+    int jobs_before;
+    begin_test("long_gap");
+    gaps = '{2, 64'd1 << 20, (64'd1 << 47) - (64'd1 << 20), (64'd1 << 47) - 64, (64'd1 << 47) - 8,
+             (64'd1 << 47) - 1};
+    for (int k = 0; k < 6; k++) begin
+      $display("[%0d] long_gap: gap of %0d samples", cfg.cycle, gaps[k]);
+      jobs_before = jobs_seen;
+
+      // Open a window and cut it 150 samples after its start
+      t_a = (k % 2 == 0) ? BASE : NEAR_WRAP;
+      for (int ch = 0; ch < N_CH; ch++) send(arrival(0, ch, tag_add(t_a, ch * 9 * 4096)));
+      send(marker(tag_add(t_a, 100 * 4096)));
+      gap_lo = tag_add(t_a, 150 * 4096);
+      gap_hi = tag_add(gap_lo, gaps[k] * 4096);
+      send(marker(gap_lo, 1'b1, gap_lo, gap_hi));
+
+      // Hold the marker at gap_lo until the run is 8 samples long, then jump
+      send(marker(gap_lo));
+      send(marker(tag_add(gap_hi, 8 * 4096)));
+      send(marker(far_marker(gap_hi, 0, 0)));
+      drain();
+      if (jobs_seen != jobs_before + 1) begin
+        error($sformatf("gap of %0d samples: the cut ping gave %0d jobs", gaps[k], jobs_seen - jobs_before));
+      end else begin
+        expect_flag("cut ping GAP", last_job.flags.gap, 1'b1);
+      end
+
+      // Send two later pings
+      for (int ping = 1; ping <= 2; ping++) begin
+        tag_t t_ping;
+        t_ping = tag_add(gap_hi, ping * PING_STEP);
+        for (int ch = 0; ch < N_CH; ch++) send(arrival(0, ch, tag_add(t_ping, ch * 11 * 4096)));
+        send(marker(far_marker(t_ping, 0, 0)));
+        drain();
+        if (jobs_seen != jobs_before + 1 + ping) begin
+          error($sformatf("gap of %0d samples: later ping %0d gave no job", gaps[k], ping));
+        end else begin
+          expect_flag($sformatf("later ping %0d GAP", ping), last_job.flags.gap, 1'b0);
+          expect_flag($sformatf("later ping %0d count", ping), last_job.count == 4'(N_CH), 1'b1);
+        end
+      end
+    end
+    end_test();
+  endtask
+
   task automatic test_drops();
     det_phase_msg_t msg;
     tag_t t_a;
@@ -1169,6 +1235,7 @@ module lv_assoc_tb #(
     test_close_bound();
     test_gap_marker();
     test_gap_before();
+    test_long_gap();
     test_cut_overflow();
     test_abort_run();
     test_abort_code();
