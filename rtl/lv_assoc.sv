@@ -33,6 +33,7 @@ module lv_assoc #(
   localparam int unsigned MSG_LEVEL_W = $clog2(MSG_BUFFER_DEPTH + 1);
   localparam int unsigned CLOSE_LEVEL_W = $clog2(N_CODES + 1);
   localparam int unsigned PIECE_W = TAG_W / 3;
+  localparam int unsigned BEHIND_W = 34;
 
   // Fixed terms of the window limits, in samples
   localparam int unsigned GUARD_BASE = 2 * 8 + CABLE_RANGE_SAMPLES;
@@ -383,14 +384,26 @@ module lv_assoc #(
     end
   end
 
+  // Read the gap and marker differences as far as a gap can reach
+  // gap_hi - t_a is taken as (gap_lo - t_a) + (gap_hi - gap_lo). The sum is
+  // never negative when gap_lo lies at or after t_a, and otherwise fits a
+  // signed 60-bit difference, because a gap spans less than 2**59. A marker
+  // reads as behind the window only within 2**34 of it, so that one past a
+  // gap of 2**47 - 1 samples still lies after the window.
+  logic lo_before;
+  logic marker_behind;
+
+  assign lo_before = b_diff_lo[TAG_W-1];
+  assign marker_behind = &b_diff_time[TAG_W-1:BEHIND_W];
+
   always_ff @(posedge clk) begin
     if (b_valid) begin
       c_op <= b_op;
       c_time <= b_time;
       c_offset <= b_offset;
       c_in_window <= b_diff_time >= low_edge && b_diff_time <= window_edge;
-      c_overlap <= b_diff_lo <= extent_edge && b_diff_hi >= low_edge;
-      c_due <= b_diff_time > close_edge;
+      c_overlap <= b_diff_lo <= extent_edge && (!lo_before || b_diff_hi >= low_edge);
+      c_due <= !marker_behind && unsigned'(b_diff_time) > unsigned'(close_edge);
       c_earlier <= b_offset < b_ref_offset || (b_offset == b_ref_offset && b_op.ch < b_ref_ch);
     end
   end
