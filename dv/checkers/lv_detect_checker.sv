@@ -164,8 +164,14 @@ module lv_detect_checker #(
   else $error("arrival on channel %0d after its marker", msgs_data.ch);
 
   // Marker time never moves backwards
+  // The step is read from -2**34 up, as association reads a marker against a
+  // window, because the jump past a gap of up to 2**47 - 1 samples reaches
+  // beyond half the tag range.
+  localparam int unsigned BEHIND_W = 34;
+
   logic marker_seen;
   tag_t marker_last;
+  tag_t marker_step;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -177,10 +183,11 @@ module lv_detect_checker #(
     end
   end
 
+  assign marker_step = msgs_data.time_tag - marker_last;
+
   a_marker_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n) marker_sent && marker_seen |-> tag_diff(
-      msgs_data.time_tag, marker_last
-  ) >= 0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      marker_sent && marker_seen |-> !(&marker_step[TAG_W-1:BEHIND_W]))
   else $error("marker time moved back");
 
   // One arrival per window, and the window within 4L + W_DET samples
