@@ -242,11 +242,14 @@ module lv_assoc_tb #(
     tag_t   span;
     longint lo_offset;
     longint hi_offset;
+    longint extent_hi;
+    longint extent_lo;
     span = hi - lo;
     lo_offset = tag_sub(lo, mwin[code].t_a);
     hi_offset = lo_offset + longint'(span);
-    return lo_offset <= extent_of(code, mwin[code].bank) * longint'(SAMPLE)
-        && hi_offset >= -guard_of(code) * longint'(SAMPLE);
+    extent_hi = extent_of(code, mwin[code].bank) * longint'(SAMPLE);
+    extent_lo = -guard_of(code) * longint'(SAMPLE);
+    return lo_offset <= extent_hi && hi_offset >= extent_lo;
   endfunction
 
   // Read a marker against a window from -2**34 up, so that a marker past a
@@ -831,7 +834,8 @@ module lv_assoc_tb #(
   // Open a window on every channel of every code
   task automatic open_every_window(input tag_t t_a);
     for (int code = 0; code < N_CODES; code++) begin
-      for (int ch = 0; ch < N_CH; ch++) send(arrival(code, ch, tag_add(t_a, (ch * 23 + code) * 4096)));
+      for (int ch = 0; ch < N_CH; ch++)
+      send(arrival(code, ch, tag_add(t_a, (ch * 23 + code) * 4096)));
     end
     drain();
   endtask
@@ -886,8 +890,14 @@ module lv_assoc_tb #(
     tag_t gap_hi;
     int jobs_before;
     begin_test("long_gap");
-    gaps = '{2, 64'd1 << 20, (64'd1 << 47) - (64'd1 << 20), (64'd1 << 47) - 64, (64'd1 << 47) - 8,
-             (64'd1 << 47) - 1};
+    gaps = '{
+        2,
+        64'd1 << 20,
+        (64'd1 << 47) - (64'd1 << 20),
+        (64'd1 << 47) - 64,
+        (64'd1 << 47) - 8,
+        (64'd1 << 47) - 1
+    };
     for (int k = 0; k < 6; k++) begin
       $display("[%0d] long_gap: gap of %0d samples", cfg.cycle, gaps[k]);
       jobs_before = jobs_seen;
@@ -906,7 +916,8 @@ module lv_assoc_tb #(
       send(marker(far_marker(gap_hi, 0, 0)));
       drain();
       if (jobs_seen != jobs_before + 1) begin
-        error($sformatf("gap of %0d samples: the cut ping gave %0d jobs", gaps[k], jobs_seen - jobs_before));
+        error($sformatf(
+              "gap of %0d samples: the cut ping gave %0d jobs", gaps[k], jobs_seen - jobs_before));
       end else begin
         expect_flag("cut ping GAP", last_job.flags.gap, 1'b1);
       end
