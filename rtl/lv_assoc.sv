@@ -33,6 +33,7 @@ module lv_assoc #(
   localparam int unsigned MSG_LEVEL_W = $clog2(MSG_BUFFER_DEPTH + 1);
   localparam int unsigned CLOSE_LEVEL_W = $clog2(N_CODES + 1);
   localparam int unsigned PIECE_W = TAG_W / 3;
+  localparam int unsigned BEHIND_W = 34;
 
   // Fixed terms of the window limits, in samples
   localparam int unsigned GUARD_BASE = 2 * 8 + CABLE_RANGE_SAMPLES;
@@ -194,8 +195,11 @@ module lv_assoc #(
     for (int c = 0; c < N_CODES; c++) issue_hit[c] = issue_code == CODE_W'(c);
   end
 
-  // Arrivals also wait for their own window to leave the close queue
-  assign issue_blocked = |(issue_hit & (code_busy | close_head_hit | (win_queued & {N_CODES{!head_marker}})));
+  // Hold arrivals until the close of their own window has left, an abort included
+  logic [N_CODES-1:0] abort_due;
+
+  assign issue_blocked = |(issue_hit & (code_busy | close_head_hit
+      | ((win_queued | abort_due) & {N_CODES{!head_marker}})));
   assign issue = head_valid && !issue_blocked;
   assign head_pop = issue && (!head_marker || scan_code == CODE_W'(N_CODES - 1));
   assign issue_idx = (issue_hit != '0) ? CODE_IDX_W'(issue_code) : '0;
@@ -380,14 +384,26 @@ module lv_assoc #(
     end
   end
 
+  // Read the gap and marker differences as far as a gap can reach
+  // gap_hi - t_a is taken as (gap_lo - t_a) + (gap_hi - gap_lo). The sum is
+  // never negative when gap_lo lies at or after t_a, and otherwise fits a
+  // signed 60-bit difference, because a gap spans less than 2**59. A marker
+  // reads as behind the window only within 2**34 of it, so that one past a
+  // gap of 2**47 - 1 samples still lies after the window.
+  logic lo_before;
+  logic marker_behind;
+
+  assign lo_before = b_diff_lo[TAG_W-1];
+  assign marker_behind = &b_diff_time[TAG_W-1:BEHIND_W];
+
   always_ff @(posedge clk) begin
     if (b_valid) begin
       c_op <= b_op;
       c_time <= b_time;
       c_offset <= b_offset;
       c_in_window <= b_diff_time >= low_edge && b_diff_time <= window_edge;
-      c_overlap <= b_diff_lo <= extent_edge && b_diff_hi >= low_edge;
-      c_due <= b_diff_time > close_edge;
+      c_overlap <= b_diff_lo <= extent_edge && (!lo_before || b_diff_hi >= low_edge);
+      c_due <= !marker_behind && unsigned'(b_diff_time) > unsigned'(close_edge);
       c_earlier <= b_offset < b_ref_offset || (b_offset == b_ref_offset && b_op.ch < b_ref_ch);
     end
   end
@@ -399,7 +415,7 @@ module lv_assoc #(
   logic c_ch_ok;
   logic arrival_live;
   logic arrival_allowed;
-  logic [N_CODES-1:0] abort_due;
+  logic [N_CODES-1:0] abort_held;
   logic marker_live;
   logic do_open;
   logic do_add;
@@ -422,9 +438,10 @@ module lv_assoc #(
   assign c_idx = c_code_ok ? CODE_IDX_W'(c_op.code) : '0;
   assign c_ch_idx = c_ch_ok ? CH_IDX_W'(c_op.ch) : '0;
 
+  // Keep an abort due until it is queued, also when RUN or the enable returns first
   always_comb begin
     for (int c = 0; c < N_CODES; c++) begin
-      abort_due[c] = win_open[c] && !win_queued[c] && (!cfg.run || !cfg.code_en[c]);
+      abort_due[c] = win_open[c] && !win_queued[c] && (abort_held[c] || !cfg.run || !cfg.code_en[c]);
     end
   end
 
@@ -468,6 +485,17 @@ module lv_assoc #(
   assign close_push = do_close || abort_push;
   assign close_req.code = do_close ? c_op.code : abort_code;
   assign close_req.aborted = !do_close;
+
+  // Hold the aborts not queued this cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abort_held <= '0;
+    end else begin
+      for (int c = 0; c < N_CODES; c++) begin
+        abort_held[c] <= abort_due[c] && !(abort_push && abort_code == CODE_W'(c));
+      end
+    end
+  end
 
   lv_fifo #(
       .payload_t(close_req_t),
