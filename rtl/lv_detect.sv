@@ -74,6 +74,11 @@ module lv_detect #(
   logic run_q;
   logic run_rise;
 
+  // Enable counts, one per code
+  logic [N_CODES-1:0] code_en_q;
+  epoch_t [N_CODES-1:0] enable_count;
+  epoch_t [MAX_CODES-1:0] enable_counts;
+
   // Slot timing
   logic [PHASE_W-1:0] phase;
   logic slot_end;
@@ -211,6 +216,22 @@ module lv_detect #(
     if (!rst_n) run_q <= 1'b0;
     else run_q <= cfg.run;
   end
+
+  // Advance a code's count after the first cycle in which its enable reads clear. An arrival sent
+  // in that cycle keeps the old count, and association, which judges it later, sees the new one.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      code_en_q <= '0;
+      enable_count <= '0;
+    end else begin
+      code_en_q <= code_en[N_CODES-1:0];
+      for (int code = 0; code < N_CODES; code++) begin
+        if (code_en_q[code] && !code_en[code]) enable_count[code] <= enable_count[code] + 1'b1;
+      end
+    end
+  end
+
+  assign enable_counts = (MAX_CODES * EPOCH_W)'(enable_count);
 
   // Count phases of the slot
   always_ff @(posedge clk) begin
@@ -416,6 +437,7 @@ module lv_detect #(
     arrival_msg.ch = s3_info.ch;
     arrival_msg.time_tag = arrival_tag;
     arrival_msg.epoch = s3_info.epoch;
+    arrival_msg.enable_count = enable_counts[s3_info.code];
     arrival_msg.cut = s3_arrival.cut;
     arrival_msg.overflow = s3_arrival.overflow;
 

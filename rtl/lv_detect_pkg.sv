@@ -84,6 +84,7 @@ package lv_detect_pkg;
     result.ch = msg.ch;
     result.time_tag = msg.time_tag;
     result.epoch = msg.epoch;
+    result.enable_count = msg.enable_count;
     result.cut = msg.cut;
     result.overflow = msg.overflow;
     result.disc = msg.disc;
