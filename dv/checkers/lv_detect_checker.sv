@@ -214,6 +214,11 @@ module lv_detect_checker #(
       state_write && written_state.mode == MODE_WINDOW |-> written_state.count <= window_limit)
   else $error("window of detector %0d past %0d samples", write_det, window_limit);
 
+  // Markers carry no enable count
+  a_marker_count :
+  assert property (@(posedge clk) disable iff (!rst_n) marker_sent |-> msgs_data.enable_count == '0)
+  else $error("marker carries enable count %0d", msgs_data.enable_count);
+
   // Cover the cases the testbench aims at
   c_arrival_cut :
   cover property (@(posedge clk) disable iff (!rst_n) arrival_sent && msgs_data.cut);

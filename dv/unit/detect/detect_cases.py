@@ -84,9 +84,11 @@ class Model:
                     "floor_mant": 0, "floor_exp": 0, "gate": 4}
         self.code_len = [0] * n_codes
         self.detectors = {}
+        self.enable_count = [0] * n_codes
 
     def reset(self):
         self.detectors.clear()
+        self.enable_count = [0] * self.n_codes
 
     def configure(self, key, value):
         if key == "run" and value and not self.cfg["run"]:
@@ -96,6 +98,8 @@ class Model:
                 if not (value >> code) & 1:
                     for ch in range(self.n_ch):
                         self.detectors.pop((code, ch), None)
+                    if (self.cfg["code_en"] >> code) & 1:
+                        self.enable_count[code] = (self.enable_count[code] + 1) % 16
         if key.startswith("code_len"):
             self.code_len[int(key[len("code_len"):])] = value
         else:
@@ -138,7 +142,8 @@ class Model:
 
         def arrival(cut):
             first = det.cands[0]
-            return ("A", code, ch, first[1], beat["epoch"], int(cut), int(det.overflow), first[2])
+            return ("A", code, ch, first[1], beat["epoch"], int(cut), int(det.overflow), first[2],
+                    self.enable_count[code])
 
         if not clean:
             if det.mode == "window" and det.cands:
@@ -294,9 +299,25 @@ class Case:
         for message in self.model.channel_sample(beats, self.held):
             if message[0] == "A":
                 self.arrivals += 1
-                self.expect.append("A {} {} {:x} {} {} {} {:x}".format(*message[1:]))
+                self.expect.append("A {} {} {:x} {} {} {} {:x} {}".format(*message[1:]))
             else:
                 self.expect.append("M {} {:x} {} {} {:x} {:x}".format(*message[1:]))
+
+    def toggle(self, mask, cycles, at_arrival=False):
+        """Clear the enables of mask for a few cycles, after a drain or as an arrival leaves."""
+        self.stim.append(f"K {mask} {cycles} {int(at_arrival)}")
+        enabled = self.model.cfg["code_en"]
+        self.model.configure("code_en", enabled & ~mask)
+        self.model.configure("code_en", enabled)
+
+    def frames_until_arrival(self, code, limit):
+        """Step frames until the model sends an arrival of code."""
+        for _ in range(limit):
+            start = len(self.expect)
+            self.frame()
+            if any(line.startswith(f"A {code} ") for line in self.expect[start:]):
+                return
+        raise SystemExit(f"detect_cases: {self.name}: no arrival of code {code}")
 
     def reset_now(self, cycles):
         """Reset the block a number of cycles after the beats so far were queued."""
@@ -557,6 +578,35 @@ def case_first_path_edge(case):
     case.frames(8 * (ARM + 40))
 
 
+def case_enable_count(case):
+    # Code 0 is cleared for two cycles between arrivals. A cleared detector is armed again after
+    # 32 updates, as the run goes on.
+    case.setup()
+    case.at(0, 0, ARM + 2, [600000, 100000])
+    case.at(1, 0, ARM + 2, [600000, 100000])
+    case.frames(8 * (ARM + 30))
+    case.toggle(1, 2)
+    case.at(0, 0, 34, [600000, 100000])
+    case.at(1, 1, 34, [600000, 100000])
+    case.frames(8 * 64)
+
+    # Clear code 0 in the cycle its arrival leaves, which keeps the count from before
+    case.at(0, 1, 10, [600000, 100000])
+    case.frames_until_arrival(0, 8 * 64)
+    case.toggle(1, 2, at_arrival=True)
+    case.at(0, 0, 34, [600000, 100000])
+    case.frames(8 * 64)
+
+    # Count up to 15 and wrap to 0
+    for _ in range(13):
+        case.toggle(1, 2)
+    case.at(0, 0, 34, [600000, 100000])
+    case.frames(8 * 64)
+    case.toggle(1, 2)
+    case.at(0, 0, 34, [600000, 100000])
+    case.frames(8 * 64)
+
+
 def case_disabled_neighbour(case):
     # Code 0 is disabled while code 1 detects on every channel
     case.setup(code_en=(1 << case.n_codes) - 2)
@@ -648,6 +698,7 @@ CASES = [
     ("random", case_random, 30, 70),
     ("first_path_edge", case_first_path_edge, 0, 100),
     ("disabled_neighbour", case_disabled_neighbour, 0, 100),
+    ("enable_count", case_enable_count, 30, 100),
     ("phase_peak", case_phase_peak, 0, 100),
     ("phase_list", case_phase_list, 0, 100),
     ("phase_cut", case_phase_cut, 0, 100),

@@ -19,6 +19,7 @@ module lv_detect_tb;
     int unsigned ch;
     tag_t time_tag;
     int unsigned epoch;
+    int unsigned enable_count;
     int unsigned cut;
     int unsigned overflow;
     int unsigned disc;
@@ -50,6 +51,10 @@ module lv_detect_tb;
   logic msg_ready;
   det_phase_msg_t msg_data;
 
+  // Arrival that leaves stage 3 in the next cycle, read inside the detector
+  logic leave_next;
+  logic [CODE_W-1:0] leave_code;
+
   if (PHASE) begin : g_phase
     lv_stream_if #(
         .payload_t(det_phase_msg_t)
@@ -71,9 +76,12 @@ module lv_detect_tb;
         .msgs (msgs)
     );
 
-    assign msg_valid  = msgs.valid;
-    assign msg_data   = msgs.data;
+    assign msg_valid = msgs.valid;
+    assign msg_data = msgs.data;
     assign msgs.ready = msg_ready;
+    assign leave_next = dut.s3_valid && !dut.s3_kill && dut.s3_arrival.valid
+        && dut.phase == dut.PH_ARRIVAL - 1'b1;
+    assign leave_code = dut.s3_info.code;
   end else begin : g_plain
     lv_stream_if #(
         .payload_t(det_msg_t)
@@ -93,9 +101,12 @@ module lv_detect_tb;
         .msgs (msgs)
     );
 
-    assign msg_valid  = msgs.valid;
-    assign msg_data   = with_phase(msgs.data, '0);
+    assign msg_valid = msgs.valid;
+    assign msg_data = with_phase(msgs.data, '0);
     assign msgs.ready = msg_ready;
+    assign leave_next = dut.s3_valid && !dut.s3_kill && dut.s3_arrival.valid
+        && dut.phase == dut.PH_ARRIVAL - 1'b1;
+    assign leave_code = dut.s3_info.code;
   end
 
   // Test state
@@ -105,6 +116,8 @@ module lv_detect_tb;
   int unsigned offer;
   int unsigned samples_sent;
   int unsigned beats_taken;
+  int unsigned beats_queued;
+  int unsigned last_beat[N_CODES];
   int unsigned markers_seen;
   int unsigned arrivals_seen;
   int unsigned errors;
@@ -112,6 +125,15 @@ module lv_detect_tb;
   int unsigned failed;
   longint unsigned cycle;
   longint unsigned case_start;
+  logic [N_CODES-1:0] code_en;
+  logic [N_CODES-1:0] code_en_cleared;
+  int unsigned toggles_asked;
+  int unsigned toggles_done;
+  logic toggle_busy;
+  logic toggle_at_arrival;
+  logic [N_CODES-1:0] toggle_mask;
+  int unsigned toggle_cycles;
+  int unsigned toggle_left;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
@@ -132,6 +154,31 @@ module lv_detect_tb;
         end else begin
           corr.valid <= 1'b0;
         end
+      end
+    end
+  end
+
+  assign cfg.code_en = code_en & ~code_en_cleared;
+
+  // Clear the enables of a mask for a few cycles, at once or so that they read clear in the cycle
+  // an arrival of the mask leaves
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      code_en_cleared <= '0;
+      toggle_busy <= 1'b0;
+      toggles_done <= toggles_asked;
+    end else if (toggles_asked != toggles_done && !toggle_busy
+        && (!toggle_at_arrival || (leave_next && toggle_mask[leave_code]))) begin
+      code_en_cleared <= toggle_mask;
+      toggle_left <= toggle_cycles - 1;
+      toggle_busy <= 1'b1;
+    end else if (toggle_busy) begin
+      if (toggle_left == 0) begin
+        code_en_cleared <= '0;
+        toggle_busy <= 1'b0;
+        toggles_done <= toggles_asked;
+      end else begin
+        toggle_left <= toggle_left - 1;
       end
     end
   end
@@ -159,21 +206,22 @@ module lv_detect_tb;
     if (want.kind == "A") begin
       match = msg.kind == MSG_ARRIVAL && msg.code == CODE_W'(want.code) && msg.ch == CH_W'(want.ch)
           && msg.time_tag == want.time_tag && msg.epoch == EPOCH_W'(want.epoch)
-          && msg.cut == want.cut[0] && msg.overflow == want.overflow[0] && !msg.disc
+          && msg.enable_count == EPOCH_W'(want.enable_count) && msg.cut == want.cut[0]
+          && msg.overflow == want.overflow[0] && !msg.disc
           && msg.gap_lo == '0 && msg.gap_hi == '0 && (!PHASE || msg.phase == TURN_W'(want.phase));
     end else begin
       match = msg.kind == MSG_MARKER && msg.code == '0 && msg.ch == CH_W'(want.ch)
           && msg.time_tag == want.time_tag && msg.epoch == EPOCH_W'(want.epoch)
-          && !msg.cut && !msg.overflow && msg.disc == want.disc[0]
+          && msg.enable_count == '0 && !msg.cut && !msg.overflow && msg.disc == want.disc[0]
           && msg.gap_lo == want.gap_lo && msg.gap_hi == want.gap_hi && msg.phase == '0;
     end
     if (!match) begin
       report(msg, "mismatch");
       if (errors <= REPORT_LIMIT) begin
         $display(
-            "    expected %s code %0d ch %0d time %h epoch %0d cut %0d overflow %0d disc %0d phase %h",
+            "    expected %s code %0d ch %0d time %h epoch %0d count %0d cut %0d overflow %0d disc %0d phase %h",
             want.kind == "A" ? "arrival" : "marker", want.code, want.ch, want.time_tag, want.epoch,
-            want.cut, want.overflow, want.disc, PHASE ? want.phase : 0);
+            want.enable_count, want.cut, want.overflow, want.disc, PHASE ? want.phase : 0);
       end
     end
   endfunction
@@ -182,9 +230,9 @@ module lv_detect_tb;
     errors++;
     if (errors <= REPORT_LIMIT) begin
       $display(
-          "  %s at cycle %0d: got %s code %0d ch %0d time %h epoch %0d cut %0d overflow %0d disc %0d phase %h",
+          "  %s at cycle %0d: got %s code %0d ch %0d time %h epoch %0d count %0d cut %0d overflow %0d disc %0d phase %h",
           what, cycle, msg.kind == MSG_MARKER ? "marker" : "arrival", msg.code, msg.ch,
-          msg.time_tag, msg.epoch, msg.cut, msg.overflow, msg.disc, msg.phase);
+          msg.time_tag, msg.epoch, msg.enable_count, msg.cut, msg.overflow, msg.disc, msg.phase);
     end
   endfunction
 
@@ -208,12 +256,46 @@ module lv_detect_tb;
     repeat (4) @(posedge clk);
   endtask
 
+  // Clear enables after a drain, or at the next arrival of the mask once its last queued beat is
+  // taken, and wait until they are restored
+  task automatic toggle(input int unsigned mask, input int unsigned cycles, input int at_arrival);
+    int unsigned waited;
+    int unsigned taken;
+    int unsigned last;
+    last = 0;
+    for (int code = 0; code < N_CODES; code++) begin
+      if (mask[code] && last_beat[code] > last) last = last_beat[code];
+    end
+    if (at_arrival == 0) drain();
+    waited = 0;
+    while (beats_taken < last && waited < STALL_LIMIT) begin
+      taken = beats_taken;
+      @(posedge clk);
+      waited = (beats_taken == taken) ? waited + 1 : 0;
+    end
+    toggle_mask = N_CODES'(mask);
+    toggle_cycles = cycles;
+    toggle_at_arrival = at_arrival != 0;
+    toggles_asked++;
+    waited = 0;
+    while (toggles_done != toggles_asked && waited < STALL_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (toggles_done != toggles_asked) begin
+      $display("  time-out waiting to clear enables %b", toggle_mask);
+      errors++;
+    end
+  endtask
+
   task automatic apply_reset();
     rst_n <= 1'b0;
     beats.delete();
     repeat (RESET_CYCLES) @(posedge clk);
     samples_sent = 0;
     beats_taken  = 0;
+    beats_queued = 0;
+    for (int code = 0; code < N_CODES; code++) last_beat[code] = 0;
     markers_seen = 0;
     rst_n <= 1'b1;
     @(posedge clk);
@@ -223,7 +305,7 @@ module lv_detect_tb;
   task automatic configure(input string key, input longint unsigned value);
     case (key)
       "run": cfg.run = value[0];
-      "code_en": cfg.code_en = N_CODES'(value);
+      "code_en": code_en = N_CODES'(value);
       "w_det": cfg.w_det = W_DET_W'(value);
       "holdoff": cfg.holdoff = HOLDOFF_W'(value);
       "alpha": cfg.cfar_alpha = ALPHA_W'(value);
@@ -262,14 +344,15 @@ module lv_detect_tb;
       if (line[0] == "A") begin
         void'($sscanf(
             line,
-            "A %d %d %h %d %d %d %h",
+            "A %d %d %h %d %d %d %h %d",
             item.code,
             item.ch,
             item.time_tag,
             item.epoch,
             item.cut,
             item.overflow,
-            item.phase
+            item.phase,
+            item.enable_count
         ));
       end else if (line[0] == "M") begin
         void'($sscanf(
@@ -299,6 +382,8 @@ module lv_detect_tb;
     int in_case;
     longint unsigned value;
     int unsigned delay;
+    int unsigned mask;
+    int at_arrival;
     corr_beat_t beat;
     logic [ACC_W-1:0] beat_i;
     logic [ACC_W-1:0] beat_q;
@@ -317,7 +402,7 @@ module lv_detect_tb;
     msg_ready = 1'b0;
     cfg.run = 1'b0;
     cfg.epoch = '0;
-    cfg.code_en = '0;
+    code_en = '0;
     cfg.cycle = '0;
     cfg.code_len = '0;
     cfg.w_det = W_DET_DEFAULT;
@@ -326,6 +411,7 @@ module lv_detect_tb;
     cfg.cfar_floor_mant = '0;
     cfg.cfar_floor_exp = '0;
     cfg.gate_shift = GATE_SHIFT_DEFAULT;
+    toggles_asked = 0;
     passed = 0;
     failed = 0;
     in_case = 0;
@@ -353,6 +439,10 @@ module lv_detect_tb;
           errors = 0;
           arrivals_seen = 0;
           load_expected(expect_fd, name);
+
+          // Start stopped with every code disabled, as the model does
+          cfg.run = 1'b0;
+          code_en = '0;
           apply_reset();
           in_case = 1;
         end
@@ -390,6 +480,12 @@ module lv_detect_tb;
           beat.gap_lo = beat_gap_lo;
           beat.last = beat_last[0];
           beats.push_back(beat);
+          beats_queued++;
+          last_beat[beat_code] = beats_queued;
+        end
+        "K": begin
+          void'($sscanf(line, "K %d %d %d", mask, delay, at_arrival));
+          toggle(mask, delay, at_arrival);
         end
         "X": begin
           void'($sscanf(line, "X %d", delay));
