@@ -372,3 +372,86 @@ fix as built.
      - low
      - In planar mode x_z and the step's z are selected to 0 before the misfit, and REL_Z loads 0 (datapath specification, Direction solve, steps 6 and 7).
      - ``make unit-dir`` (planar jobs with every z at 0, and jobs on planar banks that hold z coordinates)
+
+Repairs of release 1.0
+----------------------
+
+Four faults of release 1.0 were repaired at their cause: windows that were
+not aborted when RUN or a code enable returned within a few cycles, a code
+left stuck by a legal gap near 2**47 samples, a run start on a decimation
+phase without a channel at the proof size, and an assertion that fired on a
+reset of one clock edge. The rules of the first three were changed in the
+datapath specification, and the change was reviewed twice before the RTL by
+one reviewer each time, with only the requirements and the changed plan. The
+first review found seven faults (E1 to E7) and the second, of the rules as
+fixed, five more (E8 to E12). The rows give the fix as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - E1
+     - The gap test took ``gap_hi - t_a`` as a signed ``gap_lo - t_a`` plus an unsigned ``gap_hi - gap_lo``. A window that opens 300 samples after a gap of 2**47 - 1 samples has ``gap_lo - t_a`` beyond the signed range, so its extent, which reaches back G samples into the gap, was judged clear of it. A missed direct path and an echo then gave a VALID fix 12 m off on one channel.
+     - high
+     - The gap test reads ``t_a - gap_lo``, ``gap_lo - t_a`` and ``gap_hi - gap_lo`` as unsigned 60-bit values, with one condition for an extent that starts inside the gap and one for a gap that starts inside the extent.
+     - ``unit_assoc_full``, ``unit_assoc_proof``, ``unit_assoc_phase``; ``top_gap_2e47``, ``top_usbl_gap_2e47``
+   * - E2
+     - At two channels, three run starts on phases without a channel, each a gap near 2**47, wrap the index under an open window before one channel-sample carries them, so the window stays open and a later ping joins it.
+     - high, at the proof size only
+     - None. With eight channels every frame gives a channel-sample. The datapath specification (Decimating filter) states the limit, and the known issues list it.
+     - none
+   * - E3
+     - Which gap_lo the held marker time uses was open to two readings when two run starts came before one channel-sample. One reading closed a window before the second channel had sent its cut arrival, which gave two records for one ping.
+     - medium
+     - The held time is the gap_lo that the channel-sample with run_len 0 carried (datapath specification, Messages).
+     - ``unit_run_start``
+   * - E4
+     - An arrival that left its detector before CODE_EN was written to 0 and back to 1 reached association after the ABORTED close had left and opened a new window, a second record of the same ping. Nothing told it from an arrival of the new run, because the epoch advances only when RUN rises.
+     - medium
+     - Each code has a 4-bit enable count that advances when its enable is cleared. Arrivals carry it from the detector, and association drops an arrival whose count is not the code's present one.
+     - ``unit_detect_full``, ``unit_detect_proof`` (``enable_count``); association unit tests
+   * - E5
+     - A RUN fall or a disable that meets a close already due under the close rule could give either an ABORTED record or a solved one.
+     - medium
+     - A window whose close is already due keeps it, and a close under the close rule becomes due when association takes its marker. The interface specification (Latency) says that a RUN fall or disable within the front end's delay after the closing frame may give either record.
+     - association unit tests
+   * - E6
+     - When an arrival that waits for the close of its code enters association, and so which geometry bank its window takes, was not stated.
+     - medium
+     - A waiting arrival enters association when its wait ends, every later message waits behind it, and a window that it opens takes the bank current then.
+     - ``top_abort_reenable``, ``top_usbl_abort_reenable``
+   * - E7
+     - At two channels the gap interval of a carried run start ends at the frame of the channel-sample that carries it, up to six frames after the frame that started the run, so a ping whose extent begins in those frames also carries GAP.
+     - medium, at the proof size only
+     - None. The datapath specification (Decimating filter) states it as a limit of fewer than eight channels.
+     - ``unit_run_start``
+   * - E8
+     - The enable count and the epoch are 4 bits. An arrival that waits behind a close while the sink stalls and the job queue is full, through 16 disables of its code or 16 rises of RUN, is taken as current and opens a second window for its ping.
+     - high
+     - None. The wait needs a stalled sink with a full job queue and 16 register writes to one field. The datapath specification (Association) states the limit, and the known issues list it.
+     - none
+   * - E9
+     - Two gaps of 2**47 - 1 samples in a row wrap the index to just before a window whose extent ended before the first gap. The second gap's marker closes the window and, by the gap test, also reported an overlap, so a clean ping was reported with GAP and no fix.
+     - medium
+     - A marker sets GAP only in windows that it does not close. A gap that a closing marker reports starts beyond the close bound and so beyond the extent.
+     - association unit tests; ``top_gap_2e47``, ``top_usbl_gap_2e47``
+   * - E10
+     - "Unless its close is already due" did not say when a close under the close rule becomes due, so a RUN fall some 100 cycles after the closing frame could give an ABORTED or a solved record by reading.
+     - medium
+     - As in E5.
+     - as in E5
+   * - E11
+     - The cycle in which the enable count advances was not stated. Counted with the write, an arrival that leaves in the write's access phase carries the new count and reopens the aborted ping.
+     - medium
+     - The count advances in the cycle after the enable first reads clear, only on a change from set to clear, so an arrival that leaves while the enable reads clear, or before, carries the old count.
+     - ``unit_detect_full``, ``unit_detect_proof`` (``enable_count``, an arrival in the first cycle with the enable clear)
+   * - E12
+     - Wording: the six frames of E7 are 8 - N_CH frames, and a last discontinuity is read correctly only up to 2**47 samples old.
+     - low
+     - The datapath specification says both.
+     - none
