@@ -64,6 +64,7 @@ class Association:
         self.last_disc = None
         self.jobs = []
         self.due = []
+        self.counts = [0] * config.codes
         self.arr_dropped = 0
         self.duplicates = 0
 
@@ -74,12 +75,14 @@ class Association:
         return (4 * self.config.code_len[code] + self.config.w_det + 2) * 8 + CABLE_RANGE
 
     def overlaps(self, window, gap_lo, gap_hi):
-        # Take gap_hi - t_a as a signed and an unsigned part, so a gap of any accepted length is read right
+        # Read all three differences as unsigned, so a gap near 2**47 samples before t_a is not taken as
+        # lying after it
         length = self.config.code_len[window.code]
-        low = tag_diff(gap_lo, window.t_a)
-        high = low + (gap_hi - gap_lo) % TAG_MOD
+        before = (window.t_a - gap_lo) % TAG_MOD
+        after = (gap_lo - window.t_a) % TAG_MOD
+        width = (gap_hi - gap_lo) % TAG_MOD
         reach = (self.span(window.bank) + 32 * length + CABLE_RANGE) * FRAC
-        return high >= -self.guard(window.code) * FRAC and low <= reach
+        return before <= self.guard(window.code) * FRAC + width or after <= reach
 
     def close_margin(self, window):
         length = self.config.code_len[window.code]
@@ -105,7 +108,8 @@ class Association:
         code = message["code"]
         self.wait_for_close(code)
         enabled = (self.config.code_en >> code) & 1
-        if not self.run or not enabled or message["epoch"] != self.config.epoch:
+        current = message["epoch"] == self.config.epoch and message["count"] == self.counts[code]
+        if not self.run or not enabled or not current:
             self.arr_dropped += 1
             return
         window = self.windows.get(code)
@@ -131,17 +135,23 @@ class Association:
             window.overflow = True
 
     def on_marker(self, message):
-        # Skip windows that are due to abort
-        if message["disc"]:
-            span = (message["gap_lo"], message["gap_hi"])
-            for window in self.windows.values():
-                if not window.due and self.overlaps(window, *span):
-                    window.gap = True
-            self.last_disc = span
+        # Find the closes first, because a window that this marker closes takes no GAP from it
+        closing = []
         for code in sorted(self.windows):
             window = self.windows[code]
             if not window.due and close_offset(message["time"], window.t_a) > self.close_margin(window):
-                self.make_due(window, False, message["position"])
+                closing.append(window)
+
+        # Mark the gap in the windows that stay open
+        if message["disc"]:
+            span = (message["gap_lo"], message["gap_hi"])
+            for window in self.windows.values():
+                if not window.due and window not in closing and self.overlaps(window, *span):
+                    window.gap = True
+            self.last_disc = span
+
+        for window in closing:
+            self.make_due(window, False, message["position"])
         self.leave()
 
     def close(self, window, aborted, position):

@@ -396,6 +396,7 @@ class FrontEnd:
                 if arrival is not None:
                     arrival["kind"] = "arrival"
                     arrival["position"] = ingest.source[position]
+                    arrival["count"] = 0
                     out.append(arrival)
             held = run_len < 8
             out.append({

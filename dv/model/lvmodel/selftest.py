@@ -167,6 +167,51 @@ def test_holdoff(tally):
                 f"HOLDOFF {config.holdoff}")
 
 
+def association_rules_setup():
+    config = frontend.Config()
+    config.code_len[0] = 7
+    config.w_det = 24
+    config.code_en = 1
+    return assoc.Association(config, assoc.Bank(1, [[0, 0, 0]] * 8, 10 << 16, 1500 << 16))
+
+
+def gap_marker(gap_lo, gap_hi, time):
+    return {"kind": "marker", "disc": True, "gap_lo": gap_lo * frontend.FRAC % frontend.TAG_MOD,
+            "gap_hi": gap_hi * frontend.FRAC % frontend.TAG_MOD, "time": time * frontend.FRAC % frontend.TAG_MOD,
+            "position": 0}
+
+
+def test_association_rules(tally):
+    print("association gap test and enable count")
+    longest = (1 << 47) - 1
+    start = 1 << 40
+
+    # Open a window 300 and 700 samples after a gap of 2**47 - 1 samples
+    for delay, want in ((300, True), (700, False)):
+        unit = association_rules_setup()
+        window = assoc.Window(0, (start + longest + delay) * frontend.FRAC, unit.bank)
+        overlap = unit.overlaps(window, start * frontend.FRAC, (start + longest) * frontend.FRAC)
+        tally.check(overlap == want, f"window {delay} samples after the longest gap overlaps it: {overlap}")
+
+    # Close a window by the second of two such gaps, which wraps the tag past t_a
+    unit = association_rules_setup()
+    t_a = start * frontend.FRAC
+    unit.on_arrival({"kind": "arrival", "code": 0, "ch": 0, "tag": t_a, "epoch": 1, "count": 0, "cut": False,
+                     "overflow": False})
+    unit.on_marker(gap_marker(start + 2000, start + 2000 + longest, start + 2000))
+    unit.on_marker(gap_marker(start + 2000 + longest, start + 2000 + 2 * longest, start + 2000 + longest))
+    jobs = unit.jobs
+    tally.check(len(jobs) == 1 and not jobs[0]["gap"],
+                f"the closing marker of the second gap gives {len(jobs)} jobs, GAP {jobs[0]['gap'] if jobs else None}")
+
+    # Drop an arrival that carries an old enable count
+    unit = association_rules_setup()
+    unit.counts[0] = 1
+    unit.on_arrival({"kind": "arrival", "code": 0, "ch": 0, "tag": t_a, "epoch": 1, "count": 0, "cut": False,
+                     "overflow": False})
+    tally.check(unit.arr_dropped == 1 and not unit.windows, "an arrival with an old enable count is dropped")
+
+
 def test_engine_rules(tally):
     print("floating-point engine rules")
     document = solver.operation_list()
@@ -291,6 +336,7 @@ def main(argv=None):
     test_peak(tally)
     test_bias(tally, args.bias_steps)
     test_holdoff(tally)
+    test_association_rules(tally)
     test_engine_rules(tally)
     test_solver(tally)
     test_record(tally)

@@ -11,6 +11,7 @@ from . import assoc, cases, frontend, record, regmap, signal, solver, trace
 T_FIX = 20000
 FIX_DEPTH = 16
 EPOCHS = 16
+ENABLE_COUNTS = 16
 
 # A mode change written after frame F reaches the block while frame F - 1 is still in the pipeline,
 # so messages from F - 1 on see the new mode. Messages from the frames before that may land on either
@@ -107,11 +108,13 @@ class Timeline:
         epoch = 0
         code_en = self.config.code_en
         cleared = 0
+        count = [0] * self.config.codes
         accepted = []
         epochs = []
         starts = []
         enables = []
         resets = []
+        counts = []
         stopped = []
         rising = False
         for position in range(segment.first, segment.end):
@@ -125,6 +128,11 @@ class Timeline:
             # The detector side of a code change lands one frame early, like association
             for value in enables_at.get(position + IN_FLIGHT, []):
                 cleared |= code_en & ~value
+
+                # Advance the enable count of every cleared code
+                for code in range(self.config.codes):
+                    if (code_en & ~value) >> code & 1:
+                        count[code] = (count[code] + 1) % ENABLE_COUNTS
                 code_en = value
             if not run:
                 stopped.append(position)
@@ -134,9 +142,10 @@ class Timeline:
             starts.append(rising)
             enables.append(code_en)
             resets.append(cleared)
+            counts.append(tuple(count))
             rising = False
             cleared = 0
-        return accepted, epochs, starts, enables, resets, stopped
+        return accepted, epochs, starts, enables, resets, counts, stopped
 
     def make_front_end(self, indices, samples, config, positions, starts):
         return TimelineFrontEnd(indices, samples, config, positions, starts)
@@ -145,13 +154,13 @@ class Timeline:
         return TimelineAssociation(config, first_bank, self)
 
     def run_segment(self, segment, indices, samples, first_bank):
-        accepted, epochs, starts, enables, resets, stopped = self.schedule(segment)
+        accepted, epochs, starts, enables, resets, counts, stopped = self.schedule(segment)
         segment.stopped = stopped
         config = copy.copy(self.config)
         sub_indices = [indices[p] for p in accepted]
         sub_samples = samples[accepted] if accepted else np.zeros((0, config.channels), dtype=np.int64)
         front = self.make_front_end(sub_indices, sub_samples, config, accepted, starts)
-        messages = front.timeline_messages(epochs, enables, resets)
+        messages = front.timeline_messages(epochs, enables, resets, counts)
         segment.front = front
         segment.messages = messages
 
@@ -233,7 +242,7 @@ class TimelineFrontEnd(frontend.FrontEnd):
         # The Levee-TDOA detector carries no phase
         return None
 
-    def timeline_messages(self, epochs, enables, resets):
+    def timeline_messages(self, epochs, enables, resets, counts):
         config = self.config
         ingest = self.ingest
         out = []
@@ -269,6 +278,7 @@ class TimelineFrontEnd(frontend.FrontEnd):
                 if arrival is not None:
                     arrival["kind"] = "arrival"
                     arrival["position"] = position
+                    arrival["count"] = counts[local][code]
                     out.append(arrival)
             held = run_len < 8
             out.append({
@@ -369,6 +379,11 @@ class TimelineAssociation(assoc.Association):
             event["_previous_en"] = self.config.code_en
             disabled = self.config.code_en & ~int(event["code_en"])
             self.abort([code for code in self.windows if (disabled >> code) & 1], position)
+
+            # Drop later arrivals that left their detector before the clear
+            for code in range(self.config.codes):
+                if (disabled >> code) & 1:
+                    self.counts[code] = (self.counts[code] + 1) % ENABLE_COUNTS
             self.config.code_en = int(event["code_en"])
         elif "commit" in event:
             target = 1 - self.bank.number
