@@ -73,6 +73,7 @@ TOP_CASES = [
     "gap_near",
     "gap_far",
     "gap_2e47",
+    "gap_2e47_extent",
     "stale_wrap",
     "window_edge",
     "carrier_32k",
