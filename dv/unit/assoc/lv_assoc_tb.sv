@@ -165,6 +165,26 @@ module lv_assoc_tb #(
     source_flush <= 1'b0;
   endtask
 
+  // Keep each code's enable count as the detector does
+  epoch_t enable_counts[N_CODES];
+  logic [N_CODES-1:0] code_en_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      code_en_seen <= '0;
+      for (int c = 0; c < N_CODES; c++) enable_counts[c] <= '0;
+    end else begin
+      code_en_seen <= cfg.code_en;
+      for (int c = 0; c < N_CODES; c++) begin
+        if (code_en_seen[c] && !cfg.code_en[c]) enable_counts[c] <= enable_counts[c] + 1'b1;
+      end
+    end
+  end
+
+  function automatic epoch_t count_of(input int code);
+    return (code < N_CODES) ? enable_counts[code] : '0;
+  endfunction
+
   // Give every arrival its own phase unless one is asked for
   function automatic turn_t phase_of(input int code, input int ch, input tag_t tag);
     return TURN_W'(tag ^ (tag >> 21) ^ (tag >> 42)) ^ TURN_W'(ch * 40503 + code * 257 + 1);
@@ -179,6 +199,7 @@ module lv_assoc_tb #(
     msg.ch = CH_W'(ch);
     msg.time_tag = tag;
     msg.epoch = cfg.epoch;
+    msg.enable_count = count_of(code);
     msg.cut = cut;
     msg.overflow = overflow;
     msg.phase = phase_of(code, ch, tag);
@@ -237,19 +258,19 @@ module lv_assoc_tb #(
   int expected_dropped;
   int expected_duplicates;
 
-  // Take gap_hi - t_a as the signed gap_lo - t_a plus the unsigned gap_hi - gap_lo
+  // Read t_a - gap_lo, gap_lo - t_a and gap_hi - gap_lo as unsigned 60-bit values
   function automatic bit model_overlap(input int code, input tag_t lo, input tag_t hi);
-    tag_t   span;
-    longint lo_offset;
-    longint hi_offset;
-    longint extent_hi;
-    longint extent_lo;
-    span = hi - lo;
-    lo_offset = tag_sub(lo, mwin[code].t_a);
-    hi_offset = lo_offset + longint'(span);
-    extent_hi = extent_of(code, mwin[code].bank) * longint'(SAMPLE);
-    extent_lo = -guard_of(code) * longint'(SAMPLE);
-    return lo_offset <= extent_hi && hi_offset >= extent_lo;
+    longint unsigned after_lo;
+    longint unsigned before_lo;
+    longint unsigned span;
+    longint unsigned guard;
+    longint unsigned extent;
+    after_lo = longint'(tag_t'(mwin[code].t_a - lo));
+    before_lo = longint'(tag_t'(lo - mwin[code].t_a));
+    span = longint'(tag_t'(hi - lo));
+    guard = guard_of(code) * longint'(SAMPLE);
+    extent = extent_of(code, mwin[code].bank) * longint'(SAMPLE);
+    return after_lo <= guard + span || before_lo <= extent;
   endfunction
 
   // Read a marker against a window from -2**34 up, so that a marker past a
@@ -323,8 +344,8 @@ module lv_assoc_tb #(
     code = int'(msg.code);
     ch   = int'(msg.ch);
     if (msg.kind == MSG_ARRIVAL) begin
-      if (!cfg.run || code >= N_CODES || ch >= N_CH || !cfg.code_en[code] || msg.epoch != cfg.epoch)
-      begin
+      if (!cfg.run || code >= N_CODES || ch >= N_CH || !cfg.code_en[code] || msg.epoch != cfg.epoch
+          || msg.enable_count != enable_counts[code]) begin
         expected_dropped++;
       end else if (!mwin[code].open) begin
         mwin[code].open = 1'b1;
@@ -360,14 +381,11 @@ module lv_assoc_tb #(
     end else begin
       for (int c = 0; c < N_CODES; c++) begin
         if (mwin[c].open) begin
-          if (msg.disc && model_overlap(c, msg.gap_lo, msg.gap_hi)) mwin[c].gap = 1'b1;
-          if (marker_offset(
-                  msg.time_tag, mwin[c].t_a
-              ) > close_of(
-                  c, mwin[c].bank
-              ) * longint'(SAMPLE)) begin
-            model_close(c, 1'b0);
-          end
+          bit due;
+          due = marker_offset(msg.time_tag, mwin[c].t_a) >
+              close_of(c, mwin[c].bank) * longint'(SAMPLE);
+          if (msg.disc && !due && model_overlap(c, msg.gap_lo, msg.gap_hi)) mwin[c].gap = 1'b1;
+          if (due) model_close(c, 1'b0);
         end
       end
       if (msg.disc) begin
@@ -417,6 +435,8 @@ module lv_assoc_tb #(
 
   job_t  last_job;
   turn_t last_phase[MAX_CH];
+  bit    match_by_code;
+  job_t  left_jobs[$];
 
   // Read a job of either build as a range job and its phases
   function automatic void check_output(input job_type raw);
@@ -455,8 +475,26 @@ module lv_assoc_tb #(
       $display("[%0d] %s: ERROR unexpected job for code %0d", cfg.cycle, test_name, job.code);
       return;
     end
-    entry = expected.pop_front();
-    want  = entry.job;
+    left_jobs.push_back(job);
+
+    // Take the expected job of the same code when the order is checked apart
+    if (match_by_code) begin
+      int index;
+      index = -1;
+      foreach (expected[k]) begin
+        if (index < 0 && expected[k].job.code == job.code) index = k;
+      end
+      if (index < 0) begin
+        errors++;
+        $display("[%0d] %s: ERROR unexpected job for code %0d", cfg.cycle, test_name, job.code);
+        return;
+      end
+      entry = expected[index];
+      expected.delete(index);
+    end else begin
+      entry = expected.pop_front();
+    end
+    want = entry.job;
     compare_field("code", longint'(job.code), longint'(want.code));
     compare_field("bank", longint'(job.bank), longint'(want.bank));
     compare_field("t_ref", longint'(job.t_ref), longint'(want.t_ref));
@@ -552,6 +590,8 @@ module lv_assoc_tb #(
     duplicates_seen = 0;
     stall_cycles = 0;
     jobs_seen = 0;
+    match_by_code = 1'b0;
+    left_jobs.delete();
     close_cycles.delete();
     last_leave = '0;
   endtask
@@ -940,6 +980,200 @@ module lv_assoc_tb #(
     end_test();
   endtask
 
+  // Open windows on the far side of a gap of 2**47 - 1 samples
+  task automatic test_gap_reach();
+    localparam int unsigned CASES = 5;
+    longint gap;
+    longint after_hi[CASES];
+    bit carries[CASES];
+    tag_t gap_lo;
+    tag_t gap_hi;
+    tag_t t_a;
+    begin_test("gap_reach");
+    gap = (64'd1 << 47) - 1;
+    after_hi = '{
+        300 * longint'(SAMPLE),
+        guard_of(0) * longint'(SAMPLE),
+        guard_of(0) * longint'(SAMPLE) + 1,
+        (64'd1 << 32) * longint'(SAMPLE),
+        -100 * longint'(SAMPLE)
+    };
+    carries = '{1'b1, 1'b1, 1'b0, 1'b0, 1'b1};
+    for (int k = 0; k < CASES; k++) begin
+      $display("[%0d] gap_reach: window %0d tag units after gap_hi", cfg.cycle, after_hi[k]);
+
+      // Report the gap and let the run grow past 8 samples
+      gap_lo = tag_add((k % 2 == 0) ? BASE : NEAR_WRAP, k * PING_STEP);
+      gap_hi = tag_add(gap_lo, gap * longint'(SAMPLE));
+      send(marker(gap_lo, 1'b1, gap_lo, gap_hi));
+      send(marker(gap_lo));
+      send(marker(tag_add(gap_hi, 8 * longint'(SAMPLE))));
+
+      // Open the window and close it
+      t_a = tag_add(gap_hi, after_hi[k]);
+      send(arrival(0, 0, t_a));
+      send(arrival(0, 1 % N_CH, tag_add(t_a, 30 * longint'(SAMPLE))));
+      send(marker(far_marker(t_a, 0, 0)));
+      drain();
+      if (jobs_seen != k + 1) begin
+        error($sformatf("case %0d gave %0d jobs in all", k, jobs_seen));
+      end else begin
+        expect_flag($sformatf("case %0d GAP", k), last_job.flags.gap, carries[k]);
+      end
+    end
+    end_test();
+  endtask
+
+  // Close a window with the second of two gaps of 2**47 - 1 samples
+  task automatic test_closing_gap();
+    longint gap;
+    tag_t   t_a;
+    tag_t   first_lo;
+    tag_t   first_hi;
+    tag_t   second_lo;
+    tag_t   second_hi;
+    begin_test("closing_gap");
+    gap = (64'd1 << 47) - 1;
+    second_hi = BASE;
+    for (int k = 0; k < 2; k++) begin
+      // The two gaps together wrap the tag, so the second window follows the first run
+      t_a = (k == 0) ? NEAR_WRAP : tag_add(second_hi, PING_STEP);
+      for (int ch = 0; ch < N_CH; ch++) send(arrival(0, ch, tag_add(t_a, ch * 5 * 4096)));
+      send(marker(tag_add(t_a, 100 * 4096)));
+
+      // Start the first gap past the extent and short of the close bound
+      first_lo = tag_add(t_a, (extent_of(0, 0) + 10) * longint'(SAMPLE));
+      first_hi = tag_add(first_lo, gap * longint'(SAMPLE));
+      send(marker(first_lo, 1'b1, first_lo, first_hi));
+      send(marker(first_lo));
+      send(marker(first_lo));
+
+      // Start the second gap 3 samples into the new run
+      second_lo = tag_add(first_hi, 3 * longint'(SAMPLE));
+      second_hi = tag_add(second_lo, gap * longint'(SAMPLE));
+      send(marker(second_lo, 1'b1, second_lo, second_hi));
+      drain();
+      if (jobs_seen != k + 1) begin
+        error($sformatf("case %0d: the second gap closed %0d windows in all", k, jobs_seen));
+      end else begin
+        expect_flag($sformatf("case %0d GAP", k), last_job.flags.gap, 1'b0);
+      end
+      send(marker(second_lo));
+      send(marker(tag_add(second_hi, 8 * longint'(SAMPLE))));
+      drain();
+    end
+    end_test();
+  endtask
+
+  // Drop arrivals that carry an enable count from before a disable
+  task automatic test_enable_count();
+    det_phase_msg_t stale;
+    tag_t t_a;
+    begin_test("enable_count");
+
+    // Pulse the enable of code 0 low for one cycle
+    t_a   = BASE;
+    stale = arrival(0, 0, t_a);
+    cfg.code_en[0] <= 1'b0;
+    @(posedge clk);
+    cfg.code_en[0] <= 1'b1;
+    clocks(3);
+    send(stale);
+    send(arrival(0, 1 % N_CH, t_a));
+    send(arrival(1 % N_CODES, 0, t_a));
+    send(marker(far_marker(t_a, 1 % N_CODES, 0)));
+    drain();
+    expect_flag("stale arrival dropped", dropped_seen == 1, 1'b1);
+    expect_flag("fresh arrival opened the window",
+                jobs_seen >= 1 && left_jobs[0].code == 0 && left_jobs[0].mask == MAX_CH'(2), 1'b1);
+
+    // Write the enables unchanged
+    t_a   = tag_add(BASE, PING_STEP);
+    stale = arrival(0, 0, t_a);
+    cfg.code_en <= cfg.code_en;
+    clocks(3);
+    send(stale);
+    send(marker(far_marker(t_a, 0, 0)));
+    drain();
+    expect_flag("arrival after an unchanged write taken", dropped_seen == 1, 1'b1);
+
+    // Pulse it 16 times, so the count wraps to the stale one
+    t_a   = tag_add(BASE, 2 * PING_STEP);
+    stale = arrival(0, 0, t_a);
+    repeat (16) begin
+      cfg.code_en[0] <= 1'b0;
+      @(posedge clk);
+      cfg.code_en[0] <= 1'b1;
+      @(posedge clk);
+    end
+    clocks(2);
+    send(stale);
+    send(marker(far_marker(t_a, 0, 0)));
+    drain();
+    expect_flag("arrival 16 disables old taken", dropped_seen == 1, 1'b1);
+    end_test();
+  endtask
+
+  // Disable every code but the last at each delay after a marker that closes the last
+  task automatic test_abort_order();
+    tag_t t_last;
+    tag_t t_rest;
+    logic [N_CODES-1:0] kept;
+    begin_test("abort_order");
+    match_by_code = 1'b1;
+    kept = '0;
+    kept[N_CODES-1] = 1'b1;
+    for (int delay = 0; delay < 20; delay++) begin
+      int close_place;
+      int previous;
+      t_last = tag_add(BASE, delay * PING_STEP);
+      t_rest = tag_add(t_last, close_of(N_CODES - 1, 0) * longint'(SAMPLE));
+      for (int code = 0; code < N_CODES; code++) begin
+        tag_t t_code;
+        t_code = (code == N_CODES - 1) ? t_last : t_rest;
+        for (int ch = 0; ch < N_CH; ch++)
+        send(arrival(code, ch, tag_add(t_code, ch * 7 * 4096 + code)));
+      end
+      drain();
+      left_jobs.delete();
+
+      // Send the marker, then disable the other codes
+      send(marker(far_marker(t_last, N_CODES - 1, 0)));
+      clocks(delay);
+      cfg.code_en <= kept;
+      @(posedge clk);
+      model_abort();
+      drain();
+      cfg.code_en <= '1;
+      clocks(2);
+
+      // Check that the aborts left in code order with the close before or after them all
+      close_place = -1;
+      previous = -1;
+      foreach (left_jobs[k]) begin
+        if (!left_jobs[k].flags.aborted) begin
+          close_place = k;
+        end else if (int'(left_jobs[k].code) <= previous) begin
+          error($sformatf(
+                "delay %0d: code %0d aborted after code %0d", delay, left_jobs[k].code, previous));
+        end else begin
+          previous = int'(left_jobs[k].code);
+        end
+      end
+      if (left_jobs.size() != N_CODES) begin
+        error($sformatf("delay %0d: %0d jobs, expected %0d", delay, left_jobs.size(), N_CODES));
+      end else if (close_place != 0 && close_place != N_CODES - 1) begin
+        error($sformatf(
+              "delay %0d: close of code %0d left at place %0d, between the aborts",
+              delay,
+              N_CODES - 1,
+              close_place
+              ));
+      end
+    end
+    end_test();
+  endtask
+
   task automatic test_drops();
     det_phase_msg_t msg;
     tag_t t_a;
@@ -1247,10 +1481,14 @@ module lv_assoc_tb #(
     test_gap_marker();
     test_gap_before();
     test_long_gap();
+    test_gap_reach();
+    test_closing_gap();
     test_cut_overflow();
     test_abort_run();
     test_abort_code();
     test_abort_return();
+    test_abort_order();
+    test_enable_count();
     test_drops();
     test_multi_close();
     test_reference();
