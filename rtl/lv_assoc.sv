@@ -52,6 +52,15 @@ module lv_assoc #(
     logic [PIECE_W:0]   low;
   } split_diff_t;
 
+  // Borrows of each piece, the upper two for either borrow in
+  typedef struct packed {
+    logic high;
+    logic high_less;
+    logic mid;
+    logic mid_less;
+    logic low;
+  } split_borrow_t;
+
   typedef struct packed {
     logic marker;
     logic [CODE_W-1:0] code;
@@ -62,6 +71,7 @@ module lv_assoc #(
     logic opening;
     logic bank;
     logic check_gap;
+    epoch_t enable_count;
   } op_t;
 
   typedef struct packed {
@@ -132,6 +142,9 @@ module lv_assoc #(
   split_diff_t b_split_time;
   split_diff_t b_split_lo;
   split_diff_t b_split_hi;
+  split_borrow_t b_borrow_lo;
+  split_borrow_t b_borrow_hi;
+  split_borrow_t b_borrow_span;
   offset_t b_ref_offset;
   logic [CH_W-1:0] b_ref_ch;
   logic [GUARD_W-1:0] b_guard;
@@ -196,10 +209,12 @@ module lv_assoc #(
   end
 
   // Hold arrivals until the close of their own window has left, an abort included
+  // Markers also wait while any abort is due and not yet queued, so that no
+  // close under the close rule taken after the abort can leave ahead of it.
   logic [N_CODES-1:0] abort_due;
 
   assign issue_blocked = |(issue_hit & (code_busy | close_head_hit
-      | ((win_queued | abort_due) & {N_CODES{!head_marker}})));
+      | ((win_queued | abort_due) & {N_CODES{!head_marker}}))) || (head_marker && abort_due != '0);
   assign issue = head_valid && !issue_blocked;
   assign head_pop = issue && (!head_marker || scan_code == CODE_W'(N_CODES - 1));
   assign issue_idx = (issue_hit != '0) ? CODE_IDX_W'(issue_code) : '0;
@@ -263,6 +278,7 @@ module lv_assoc #(
       a_op.opening <= issue_opening;
       a_op.bank <= issue_bank;
       a_op.check_gap <= head_marker ? head.disc : last_valid;
+      a_op.enable_count <= head.enable_count;
       a_time <= head.time_tag;
       a_base <= issue_opening ? head.time_tag : win_t_a[issue_idx];
       a_gap_lo <= head_marker ? head.gap_lo : last_lo;
@@ -308,6 +324,35 @@ module lv_assoc #(
     return {mid[PIECE_W] ? d.high_less : d.high, mid[PIECE_W-1:0], d.low[PIECE_W-1:0]};
   endfunction
 
+  function automatic split_borrow_t split_borrow(input tag_t a, input tag_t b);
+    logic [PIECE_W-1:0] a_low;
+    logic [PIECE_W-1:0] b_low;
+    logic [PIECE_W-1:0] a_mid;
+    logic [PIECE_W-1:0] b_mid;
+    logic [PIECE_W-1:0] a_high;
+    logic [PIECE_W-1:0] b_high;
+
+    a_low = a[0+:PIECE_W];
+    b_low = b[0+:PIECE_W];
+    a_mid = a[PIECE_W+:PIECE_W];
+    b_mid = b[PIECE_W+:PIECE_W];
+    a_high = a[TAG_W-1-:PIECE_W];
+    b_high = b[TAG_W-1-:PIECE_W];
+
+    split_borrow.low = a_low < b_low;
+    split_borrow.mid = a_mid < b_mid;
+    split_borrow.mid_less = a_mid <= b_mid;
+    split_borrow.high = a_high < b_high;
+    split_borrow.high_less = a_high <= b_high;
+  endfunction
+
+  // Take the borrow out of the whole difference
+  function automatic logic join_borrow(input split_borrow_t w);
+    logic mid;
+    mid = w.low ? w.mid_less : w.mid;
+    return mid ? w.high_less : w.high;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       b_valid <= 1'b0;
@@ -323,6 +368,9 @@ module lv_assoc #(
       b_split_time <= split_diff(a_time, a_base);
       b_split_lo <= split_diff(a_gap_lo, a_base);
       b_split_hi <= split_diff(a_gap_hi, a_base);
+      b_borrow_lo <= split_borrow(a_gap_lo, a_base);
+      b_borrow_hi <= split_borrow(a_gap_hi, a_base);
+      b_borrow_span <= split_borrow(a_gap_hi, a_gap_lo);
       b_ref_offset <= a_ref_offset;
       b_ref_ch <= a_ref_ch;
       b_guard <= GUARD_W'({a_len, 5'b0}) + GUARD_W'({a_w_det, 3'b0}) + GUARD_W'(GUARD_BASE);
@@ -385,15 +433,26 @@ module lv_assoc #(
   end
 
   // Read the gap and marker differences as far as a gap can reach
-  // gap_hi - t_a is taken as (gap_lo - t_a) + (gap_hi - gap_lo). The sum is
-  // never negative when gap_lo lies at or after t_a, and otherwise fits a
-  // signed 60-bit difference, because a gap spans less than 2**59. A marker
-  // reads as behind the window only within 2**34 of it, so that one past a
-  // gap of 2**47 - 1 samples still lies after the window.
-  logic lo_before;
+  // The unsigned test t_a - gap_lo <= G + (gap_hi - gap_lo) holds when t_a
+  // lies inside the gap, or else when t_a - gap_hi is within G. t_a lies inside
+  // when (gap_lo - t_a) + (gap_hi - gap_lo) carries, which is the parity of the
+  // three borrows, so no 60-bit sum or compare is formed. A marker reads as
+  // behind the window only within 2**34 of it, so that one past a gap of
+  // 2**47 - 1 samples still lies after the window.
+  logic lo_borrow;
+  logic hi_borrow;
+  logic span_borrow;
+  logic inside_gap;
+  logic after_gap;
+  logic before_gap;
   logic marker_behind;
 
-  assign lo_before = b_diff_lo[TAG_W-1];
+  assign lo_borrow = join_borrow(b_borrow_lo);
+  assign hi_borrow = join_borrow(b_borrow_hi);
+  assign span_borrow = join_borrow(b_borrow_span);
+  assign inside_gap = lo_borrow ^ hi_borrow ^ span_borrow;
+  assign after_gap = b_diff_hi[TAG_W-1] && b_diff_hi >= low_edge;
+  assign before_gap = unsigned'(b_diff_lo) <= unsigned'(extent_edge);
   assign marker_behind = &b_diff_time[TAG_W-1:BEHIND_W];
 
   always_ff @(posedge clk) begin
@@ -402,7 +461,7 @@ module lv_assoc #(
       c_time <= b_time;
       c_offset <= b_offset;
       c_in_window <= b_diff_time >= low_edge && b_diff_time <= window_edge;
-      c_overlap <= b_diff_lo <= extent_edge && (!lo_before || b_diff_hi >= low_edge);
+      c_overlap <= inside_gap || after_gap || before_gap;
       c_due <= !marker_behind && unsigned'(b_diff_time) > unsigned'(close_edge);
       c_earlier <= b_offset < b_ref_offset || (b_offset == b_ref_offset && b_op.ch < b_ref_ch);
     end
@@ -445,9 +504,25 @@ module lv_assoc #(
     end
   end
 
+  // Count each code's disables as the detector does, so both copies agree every cycle
+  logic [N_CODES-1:0] code_en_q;
+  epoch_t enable_count[N_CODES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      code_en_q <= '0;
+      for (int c = 0; c < N_CODES; c++) enable_count[c] <= '0;
+    end else begin
+      code_en_q <= cfg.code_en;
+      for (int c = 0; c < N_CODES; c++) begin
+        if (code_en_q[c] && !cfg.code_en[c]) enable_count[c] <= enable_count[c] + 1'b1;
+      end
+    end
+  end
+
   assign arrival_live = c_valid && !c_op.marker;
   assign arrival_allowed = cfg.run && c_code_ok && c_ch_ok && cfg.code_en[c_idx]
-      && c_op.epoch == cfg.epoch;
+      && c_op.epoch == cfg.epoch && c_op.enable_count == enable_count[c_idx];
   assign do_open = arrival_live && arrival_allowed && c_op.opening;
   assign do_add = arrival_live && arrival_allowed && !c_op.opening && c_in_window
       && !win_mask[c_idx][c_ch_idx];
@@ -458,7 +533,7 @@ module lv_assoc #(
   // A window that is due to abort ignores markers until its abort is queued
   assign marker_live = c_valid && c_op.marker && c_code_ok && win_open[c_idx] && !win_queued[c_idx]
       && !abort_due[c_idx];
-  assign do_mark_gap = marker_live && c_op.check_gap && c_overlap;
+  assign do_mark_gap = marker_live && c_op.check_gap && c_overlap && !c_due;
   assign do_close = marker_live && c_due;
 
   // Queue closes, markers first, then aborts in code order
@@ -481,7 +556,11 @@ module lv_assoc #(
     end
   end
 
-  assign abort_push = (abort_due != '0) && !do_close;
+  // Queue no abort while an earlier marker is still in the pipeline, so that its close leaves first
+  logic marker_ahead;
+
+  assign marker_ahead = (a_valid && a_op.marker) || (b_valid && b_op.marker);
+  assign abort_push = (abort_due != '0) && !do_close && !marker_ahead;
   assign close_push = do_close || abort_push;
   assign close_req.code = do_close ? c_op.code : abort_code;
   assign close_req.aborted = !do_close;
