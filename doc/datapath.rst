@@ -640,7 +640,8 @@ ways:
   where the extent starts inside the gap or the gap starts before ``t_a``,
   or when ``gap_lo - t_a`` is at most ``(W + 32L + 256)*4096``, where the gap
   starts inside the extent after ``t_a``. This holds for every gap that
-  ingest accepts, and for a last discontinuity up to 2**47 samples old.
+  ingest accepts, and for a last discontinuity whose gap_lo lies less than
+  2**47 samples before ``t_a``.
 
 An arrival is handled as follows:
 
@@ -689,8 +690,15 @@ passes the bound. When RUN falls or a code is disabled, its open window
 closes as ABORTED, unless its close is already due, and a marker neither
 closes nor sets GAP in a window that is due to abort.
 The abort stays due until its close has left, also when RUN or the enable is
-set again before that. Closes leave in the order in which they became due, in
-code order among closes due at once, at least 8 cycles apart. An arrival for a
+set again before that. Closes leave at least 8 cycles apart, in the order in
+which association queues them. A close under the close rule is queued when
+association takes its marker. Aborts that are due are queued one a cycle,
+lowest code first, so an abort that falls due while others wait takes its
+place among them by code. While an abort is due and not yet queued,
+association takes no marker. A close under the close rule therefore leaves
+ahead of the aborts only when association took its marker in the three
+cycles before the first cycle in which RUN reads low or the enable reads
+clear, and otherwise after all of them. An arrival for a
 code whose close is due waits until that close has left, and every later
 message waits behind it. A waiting arrival enters association, and a window
 that it opens takes the current bank, when its wait ends. The close cycle is
