@@ -685,20 +685,21 @@ N_CODES or N_CH is dropped and counted in ARR_DROPPED.
 
 RUN, CODE_EN, the epoch and the enable count are judged when an arrival
 reaches its window, after every earlier message. A close under the close
-rule becomes due in the cycle in which association takes the marker that
-passes the bound. When RUN falls or a code is disabled, its open window
+rule becomes due in the cycle in which association judges the marker that
+passes the bound, three cycles after it takes the marker from its input. When RUN falls or a code is disabled, its open window
 closes as ABORTED, unless its close is already due, and a marker neither
 closes nor sets GAP in a window that is due to abort.
 The abort stays due until its close has left, also when RUN or the enable is
 set again before that. Closes leave at least 8 cycles apart, in the order in
-which association queues them. A close under the close rule is queued when
-association takes its marker. Aborts that are due are queued one a cycle,
+which association queues them. A close under the close rule is queued in the
+cycle in which it becomes due. Aborts that are due are queued one a cycle,
 lowest code first, so an abort that falls due while others wait takes its
 place among them by code. While an abort is due and not yet queued,
-association takes no marker. A close under the close rule therefore leaves
-ahead of the aborts only when association took its marker in the three
-cycles before the first cycle in which RUN reads low or the enable reads
-clear, and otherwise after all of them. An arrival for a
+association takes no marker, and it queues no abort while a marker that it
+has taken is still to be judged. A close under the close rule of another
+window therefore leaves ahead of the aborts when association took its marker
+before the first cycle in which RUN reads low or the enable reads clear, and
+otherwise after all of them. An arrival for a
 code whose close is due waits until that close has left, and every later
 message waits behind it. A waiting arrival enters association, and a window
 that it opens takes the current bank, when its wait ends. The close cycle is
