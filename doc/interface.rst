@@ -351,7 +351,7 @@ a code disabled      the access phase of the CODE_EN write that clears the code'
 ===================  ==========================================================================
 
 A RUN fall or a disable that comes after the handshake of a window's closing
-frame, but before association has taken that frame's marker (some 550
+frame, but before association has judged that frame's marker (some 550
 cycles at the digitizers' rate, more under input backpressure), finds the
 window either closing under the close rule or still open. Its record is then
 either solved or ABORTED, and a model must accept both.
