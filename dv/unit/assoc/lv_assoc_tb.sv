@@ -42,6 +42,7 @@ module lv_assoc_tb #(
     bit open;
     tag_t t_a;
     bit bank;
+    bit bank_waits;
     tag_t tags[MAX_CH];
     turn_t phases[MAX_CH];
     bit [MAX_CH-1:0] mask;
@@ -337,6 +338,13 @@ module lv_assoc_tb #(
     mwin[code].open = 1'b0;
   endfunction
 
+  function automatic bit close_pending(input int code);
+    foreach (expected[k]) begin
+      if (int'(expected[k].job.code) == code) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void model_accept(input det_phase_msg_t msg);
     int code;
     int ch;
@@ -351,6 +359,7 @@ module lv_assoc_tb #(
         mwin[code].open = 1'b1;
         mwin[code].t_a = msg.time_tag;
         mwin[code].bank = geom.current;
+        mwin[code].bank_waits = close_pending(code);
         mwin[code].mask = '0;
         mwin[code].mask[ch] = 1'b1;
         mwin[code].tags[ch] = msg.time_tag;
@@ -438,6 +447,17 @@ module lv_assoc_tb #(
   bit    match_by_code;
   job_t  left_jobs[$];
 
+  // An arrival that waited on a close of its code opens its window on the bank
+  // current when the wait ends. The ports do not show that cycle, so the model
+  // takes the bank when the last such close is seen at the sink, and a test
+  // must hold geom.current steady between the two.
+  function automatic void take_waiting_bank(input int code);
+    if (code >= N_CODES || !mwin[code].open || !mwin[code].bank_waits) return;
+    if (close_pending(code)) return;
+    mwin[code].bank = geom.current;
+    mwin[code].bank_waits = 1'b0;
+  endfunction
+
   // Read a job of either build as a range job and its phases
   function automatic void check_output(input job_type raw);
     job_t job;
@@ -495,6 +515,7 @@ module lv_assoc_tb #(
       entry = expected.pop_front();
     end
     want = entry.job;
+    take_waiting_bank(int'(want.code));
     compare_field("code", longint'(job.code), longint'(want.code));
     compare_field("bank", longint'(job.bank), longint'(want.bank));
     compare_field("t_ref", longint'(job.t_ref), longint'(want.t_ref));
@@ -1370,6 +1391,88 @@ module lv_assoc_tb #(
     end_test();
   endtask
 
+  // Open a window while the close of its code waits for room, on a bank made current meanwhile
+  task automatic test_bank_after_wait();
+    int fill_code;
+    tag_t t_fill;
+    tag_t t_a;
+    tag_t t_b;
+    int jobs_before;
+    string cases[2];
+    begin_test("bank_after_wait");
+    cases = '{"under the close rule", "by an abort"};
+    fill_code = N_CODES - 1;
+    for (int k = 0; k < 2; k++) begin
+      $display("[%0d] bank_after_wait: close of code 0 %s", cfg.cycle, cases[k]);
+      t_fill = tag_add(BASE, k * (JOB_DEPTH + 4) * PING_STEP);
+      t_a = tag_add(t_fill, JOB_DEPTH * PING_STEP);
+      t_b = tag_add(t_a, PING_STEP);
+      jobs_before = jobs_seen;
+
+      // Fill the job queue on bank 0 with the sink held
+      sink_mode = SINK_HOLD;
+      for (int r = 0; r < JOB_DEPTH; r++) begin
+        send(arrival(fill_code, 0, tag_add(t_fill, r * PING_STEP)));
+        send(marker(far_marker(tag_add(t_fill, r * PING_STEP), fill_code, 0)));
+      end
+      drain();
+
+      // Open code 0 on bank 0 and make its close due
+      send(arrival(0, 0, t_a));
+      send(arrival(0, 1 % N_CH, tag_add(t_a, 40 * longint'(SAMPLE))));
+      if (k == 0) begin
+        send(marker(far_marker(t_a, 0, 0)));
+        drain();
+      end else begin
+        drain();
+        cfg.code_en[0] <= 1'b0;
+        @(posedge clk);
+        model_abort();
+        cfg.code_en[0] <= 1'b1;
+        clocks(3);
+      end
+
+      // Send the next arrival of code 0, then switch banks while it waits
+      send(arrival(0, 0, t_b));
+      drain();
+      $display("[%0d] bank_after_wait: arrival taken at the input, bank 1 made current", cfg.cycle);
+      geom.current <= 1'b1;
+      clocks(100);
+      if (jobs_seen != jobs_before) error("jobs left while the sink held ready low");
+      if (geom.assoc_busy != 2'b01) begin
+        error($sformatf("busy %b while the arrival waits, expected 01", geom.assoc_busy));
+      end
+
+      // Release the sink and check the new window
+      sink_mode = SINK_READY;
+      drain();
+      if (jobs_seen - jobs_before != JOB_DEPTH + 1) begin
+        error($sformatf(
+              "%0d jobs after the release, expected %0d", jobs_seen - jobs_before, JOB_DEPTH + 1));
+      end
+      if (geom.assoc_busy != 2'b10) begin
+        error($sformatf("busy %b with the new window open, expected 10", geom.assoc_busy));
+      end
+
+      // Close it past the bound of either bank
+      send(arrival(0, 1 % N_CH, tag_add(t_b, 30 * longint'(SAMPLE))));
+      send(marker(far_marker(t_b, 0, 0)));
+      drain();
+      if (jobs_seen - jobs_before != JOB_DEPTH + 2) begin
+        error($sformatf("the new window gave %0d jobs", jobs_seen - jobs_before - JOB_DEPTH - 1));
+      end else begin
+        expect_flag("code 0 job", last_job.code == 0, 1'b1);
+        expect_flag("job on bank 1", last_job.bank, 1'b1);
+      end
+      if (geom.assoc_busy != '0) error("banks held after every job left");
+
+      // Return to bank 0 for the next case
+      geom.current <= 1'b0;
+      clocks(2);
+    end
+    end_test();
+  endtask
+
   task automatic test_reset();
     tag_t t_a;
     begin_test("reset");
@@ -1496,6 +1599,7 @@ module lv_assoc_tb #(
     test_few();
     test_backpressure();
     test_banks();
+    test_bank_after_wait();
     test_reset();
     test_random(4000);
     $display("%0d passed, %0d failed", passed, failed);
