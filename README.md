@@ -514,6 +514,32 @@ other check of that test still fails the run.
 - When the reference element of a ping does not take part, its coordinates
   can lie up to 2 m from an element that does, and that difference is rounded
   when it is converted to binary32.
+- The 0.25 us of the datapath specification (Arrival accuracy) holds for
+  pings shaped flat to 12 kHz, on which the bias table was measured. Pings
+  that the interface specification admits but that roll off inside the DDC
+  filter's band are timed with a bias of their own shape. A model of the
+  documented algorithm timed chips through a Gaussian of 10 to 28 input
+  samples standard deviation up to 0.60 to 1.03 us from the truth, within the
+  2 us of the requirements, in a probe outside the make targets.
+- Codes whose cross-correlation passes the energy gate break the promise of
+  one record per ping (interface specification, Fix records). Eight 9-chip
+  codes at GATE_SHIFT 1 gave ten records for eight pings in a probe outside
+  the make targets, some of them VALID fixes from arrivals of several pings.
+  No status bit flags it. A W_DET below 64 can close a detection window before
+  the correlation peak of a short code and report a VALID fix from an early
+  arrival.
+- An arrival that waits behind a close while the sink stalls and the job
+  queue is full is taken as current after 16 disables of its code or 16 rises
+  of RUN during the wait, because the enable count and the epoch are 4 bits,
+  and it can then open a second window for its ping (datapath specification,
+  Association).
+- With fewer than eight channels, as at the proof size, a run start on a
+  frame without a channel-sample is carried by the next channel-sample, so
+  the gap interval ends up to 8 - N_CH frames late and a ping that begins
+  there also carries GAP, and run starts between two channel-samples that
+  together span 2**47 samples or more can wrap the index under an open
+  window (datapath specification, Decimating filter). Neither can happen at
+  full size.
 - Continuous integration misses its time. On an idle 8-core machine the
   parts of `.ci/run` add up to about 47 minutes (test with formal
   beside it 2,253 s, mutants 504 s), against the requirements' aim of
