@@ -237,8 +237,8 @@ printed by `make test`.
 | mutants (deliberate one-line faults, 34 rows drawn across all eight units) | 25 of 25 run killed; 3 proved equivalent by eqy, 2 waived with reasons, 1 does not build, 3 lines rewritten since the draw | all | `make mutants` |
 | frames processed once per code in index order; one arrival per detector window, closed within its bound; solver done a fixed number of cycles after start; no fix lost or duplicated under backpressure | proved unbounded by k-induction (k = 3 to 16) at 2 channels, 2 codes, 8 taps | proved | `make formal` |
 | synthesis, full size, ASAP7 slow corner at 450 MHz, release 1.0 RTL | 186,739 cells, 89,664 um2; worst slack +95.3 ps in the netlist, +267.3 ps by the layout estimate (the RTL as it is now: see Levee-USBL measured results) | no negative slack | `make synth` |
-| layout of each unit at full size, slow and fast corners | all eight units: every net routed, 0 DRC violations, worst setup +12.7 ps (lv_ddc, slow corner), worst hold +4.4 ps (lv_detect, fast corner); table in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr` |
-| routed unit netlists against the RTL | 8 of 8 units proved equivalent to the release RTL, each inside `lv_top` with the other units compared at their ports | proved | `make pnr` (pnr-equivalence) |
+| layout of each unit at full size, slow and fast corners, with the memory macros derated to each corner | every unit: every net routed, 0 DRC violations. The five that hold macros (lv_ddc, lv_corr, lv_detect, lv_assoc, lv_regs) laid out again under the derates on the current RTL: worst setup +60.1 ps (lv_regs, slow corner), worst hold +0.02 ps (lv_corr, fast corner). lv_ingest, lv_fpe and lv_solve, which hold no macro, keep their earlier layouts; tables in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr` (pnr-ddc, pnr-corr, pnr-detect, pnr-assoc, pnr-regs, pnr-check) |
+| routed unit netlists against the RTL | lv_ddc, lv_corr, lv_detect, lv_assoc and lv_regs proved equivalent to the current RTL in this run, lv_ingest, lv_fpe and lv_solve to their unchanged RTL in earlier runs, each inside `lv_top` with the other units compared at their ports | proved | `make pnr` (pnr-equivalence) |
 | synthesized netlist from unknown state | every control output known one cycle into reset and for 200 cycles after it | known | `make netlist-reset` |
 | one 63-chip ping through the synthesized netlist in the four-state simulator (top_netlist_ping, 2,038,135 cycles) | record bit-exact with the model, every check passed but the engine trace, which the netlist does not give; 2,001 s for the whole target | record bit-exact | `make netlist-test` |
 
@@ -355,12 +355,12 @@ refinement passes and have not been measured again since (see Known issues).
 | cover points of the Levee-USBL checkers | 53 of 54 hit, 1 excluded with its reason (see Known issues) | all | `make coverage` |
 | mutants of the companion's units (16 rows: lv_cordic, lv_usbl_unwrap, lv_usbl_dir, lv_usbl_regs, lv_regs_core, lv_fpe_seq and the phase-build lines of lv_detect and lv_assoc) | 16 of 16 killed, each by the test its row names | all | `make mutants` |
 | limits: Doppler, a sidelobe on the direct peak, hard-switched pings, near sources, a slip on an element of leverage 1 | tables in the datapath specification (Limits) | stated | `make usbl-limits-study` |
-| layout of the units that changed since release 1.0 or are new, slow and fast corners | lv_usbl_unwrap, lv_usbl_dir, lv_usbl_regs, lv_detect and lv_assoc in their phase builds (the CORDIC as a block of the detector), lv_solve and lv_regs: every net routed, 0 DRC violations, worst setup +68.1 ps (lv_regs, slow corner), worst hold +6.0 ps (lv_detect, fast corner); table in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr TOP=lv_usbl_top`, `make pnr PNR_UNITS="solve regs"` |
-| routed unit netlists against the RTL | 7 of 8 proved equivalent; the proof of lv_usbl_regs ended without an answer (known issue) | proved | `make pnr-equivalence` |
+| layout of the Levee-USBL units, slow and fast corners, with the memory macros derated to each corner | lv_detect and lv_assoc in their phase builds (the CORDIC as a block of the detector) and lv_usbl_regs, laid out again under the derates on the current RTL, and lv_usbl_unwrap and lv_usbl_dir, which hold no macro, from their earlier runs: every net routed, 0 DRC violations, worst setup +73.1 ps (lv_usbl_regs, slow corner), worst hold +5.3 ps (lv_cordic, fast corner); tables in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr TOP=lv_usbl_top` (pnr-cordic, pnr-detect, pnr-assoc, pnr-usbl_regs, pnr-check) |
+| routed unit netlists against the RTL | lv_cordic, lv_detect, lv_assoc and lv_usbl_regs proved equivalent to the current RTL in this run, lv_usbl_unwrap and lv_usbl_dir in earlier runs | proved | `make pnr-equivalence TOP=lv_usbl_top` |
 | one Levee-USBL ping through the `lv_usbl_top` netlist in the four-state simulator (usbl_ping_3d, 2,358,659 cycles) | record bit-exact, offered 10,000 cycles after its close; every check passed but the engine trace, which the netlist does not give | bit-exact | `make netlist-test` (netlist-test-lv_usbl_top) |
 | the `lv_usbl_top` netlist from unknown state | every control output known one cycle into reset and for 200 cycles after it | known | `make netlist-reset` (netlist-reset-lv_usbl_top) |
-| synthesis of `lv_usbl_top`, full size, ASAP7 slow corner at 450 MHz | 198,173 cells, 91,557.9 um2; worst slack +46.9 ps in the netlist, +233.6 ps by the layout estimate | no negative slack | `make synth TOP=lv_usbl_top` |
-| synthesis of `lv_top` with the shared units as they are now | 184,845 cells (1.01 % below the 186,739 of release 1.0, from the shared sequencer), 89,607.4 um2; worst slack +2.4 ps in the netlist, +279.4 ps by the layout estimate | no negative slack | `make synth` |
+| synthesis of `lv_usbl_top`, full size, ASAP7 slow corner at 450 MHz, memory macros derated | 199,055 cells, 91,678.8 um2; worst slack +14.0 ps in the netlist, +252.7 ps by the layout estimate | no negative slack | `make synth TOP=lv_usbl_top` |
+| synthesis of `lv_top` with the shared units as they are now, memory macros derated | 187,881 cells (0.61 % above the 186,739 of release 1.0), 89,775.9 um2; worst slack +166.3 ps in the netlist, +254.8 ps by the layout estimate | no negative slack | `make synth` |
 | `lv_solve` with the shared sequencer against the `lv_solve` of release 1.0 | sequentially equivalent, cycle by cycle at every output, in 47 s | proved | `make solve-equivalence` |
 
 ## Known issues
@@ -487,13 +487,11 @@ other check of that test still fails the run.
   (leverage 1) is not flagged by the residual test and moves the direction to
   a mirror image (top_usbl_apex, 71.5 degrees). Only arrays that stay
   solvable with any one element removed are promised a flag.
-- Levee-USBL is not yet released, and its VERSION register reads 0.1. Three
-  items stand open. The equivalence proof of the routed `lv_usbl_regs`
-  ended without an answer twice (1,800 s and 1,000 s), which counts as a
-  failure. The cases of `make test-long` on `lv_usbl_top` were measured
-  before the direction solve gained its refinement passes and have not been
-  run since. The VERSION change to 1.0 alters `lv_usbl_regs`, so its layout,
-  its proof and the netlist runs of `lv_usbl_top` follow it.
+- Levee-USBL is not yet released, and its VERSION register reads 0.1. Two
+  items stand open. The cases of `make test-long` on `lv_usbl_top` were
+  measured before the direction solve gained its refinement passes and have
+  not been run since. The VERSION change to 1.0 alters `lv_usbl_regs`, so its
+  layout, its proof and the netlist runs of `lv_usbl_top` follow it.
 - The record queue of Levee-USBL is proved free of loss and duplication
   without bound, but the release of records only by BMC to 32 cycles from
   reset, and `lv_prop_record` checks it in simulation beyond that. It is not
