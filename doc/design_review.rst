@@ -399,7 +399,7 @@ fixed, five more (E8 to E12). The rows give the fix as built.
      - The gap test took ``gap_hi - t_a`` as a signed ``gap_lo - t_a`` plus an unsigned ``gap_hi - gap_lo``. A window that opens 300 samples after a gap of 2**47 - 1 samples has ``gap_lo - t_a`` beyond the signed range, so its extent, which reaches back G samples into the gap, was judged clear of it. A missed direct path and an echo then gave a VALID fix 12 m off on one channel.
      - high
      - The gap test reads ``t_a - gap_lo``, ``gap_lo - t_a`` and ``gap_hi - gap_lo`` as unsigned 60-bit values, with one condition for an extent that starts inside the gap and one for a gap that starts inside the extent.
-     - ``unit_assoc_full``, ``unit_assoc_proof``, ``unit_assoc_phase``; ``top_gap_2e47``, ``top_usbl_gap_2e47``
+     - ``unit_assoc_full``, ``unit_assoc_proof``, ``unit_assoc_phase`` (``gap_reach``); ``top_gap_2e47_extent``, ``top_usbl_gap_2e47_extent``
    * - E2
      - At two channels, three run starts on phases without a channel, each a gap near 2**47, wrap the index under an open window before one channel-sample carries them, so the window stays open and a later ping joins it.
      - high, at the proof size only
@@ -414,17 +414,17 @@ fixed, five more (E8 to E12). The rows give the fix as built.
      - An arrival that left its detector before CODE_EN was written to 0 and back to 1 reached association after the ABORTED close had left and opened a new window, a second record of the same ping. Nothing told it from an arrival of the new run, because the epoch advances only when RUN rises.
      - medium
      - Each code has a 4-bit enable count that advances when its enable is cleared. Arrivals carry it from the detector, and association drops an arrival whose count is not the code's present one.
-     - ``unit_detect_full``, ``unit_detect_proof`` (``enable_count``); association unit tests
+     - ``unit_detect_full``, ``unit_detect_proof``, ``unit_assoc_full``, ``unit_assoc_proof``, ``unit_assoc_phase`` (``enable_count``)
    * - E5
      - A RUN fall or a disable that meets a close already due under the close rule could give either an ABORTED record or a solved one.
      - medium
      - A window whose close is already due keeps it, and a close under the close rule becomes due when association takes its marker. The interface specification (Latency) says that a RUN fall or disable within the front end's delay after the closing frame may give either record.
-     - association unit tests
+     - ``unit_assoc_full``, ``unit_assoc_phase`` (``abort_order``)
    * - E6
      - When an arrival that waits for the close of its code enters association, and so which geometry bank its window takes, was not stated.
      - medium
      - A waiting arrival enters association when its wait ends, every later message waits behind it, and a window that it opens takes the bank current then.
-     - ``top_abort_reenable``, ``top_usbl_abort_reenable``
+     - ``unit_assoc_full``, ``unit_assoc_proof``, ``unit_assoc_phase`` (``bank_after_wait``)
    * - E7
      - At two channels the gap interval of a carried run start ends at the frame of the channel-sample that carries it, up to six frames after the frame that started the run, so a ping whose extent begins in those frames also carries GAP.
      - medium, at the proof size only
@@ -439,7 +439,7 @@ fixed, five more (E8 to E12). The rows give the fix as built.
      - Two gaps of 2**47 - 1 samples in a row wrap the index to just before a window whose extent ended before the first gap. The second gap's marker closes the window and, by the gap test, also reported an overlap, so a clean ping was reported with GAP and no fix.
      - medium
      - A marker sets GAP only in windows that it does not close. A gap that a closing marker reports starts beyond the close bound and so beyond the extent.
-     - association unit tests; ``top_gap_2e47``, ``top_usbl_gap_2e47``
+     - ``unit_assoc_full``, ``unit_assoc_proof``, ``unit_assoc_phase`` (``closing_gap``); ``top_gap_2e47_extent``, ``top_usbl_gap_2e47_extent``
    * - E10
      - "Unless its close is already due" did not say when a close under the close rule becomes due, so a RUN fall some 100 cycles after the closing frame could give an ABORTED or a solved record by reading.
      - medium
