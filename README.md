@@ -239,8 +239,8 @@ printed by `make test`.
 | synthesis, full size, ASAP7 slow corner at 450 MHz, release 1.0 RTL | 186,739 cells, 89,664 um2; worst slack +95.3 ps in the netlist, +267.3 ps by the layout estimate (the RTL as it is now: see Levee-USBL measured results) | no negative slack | `make synth` |
 | layout of each unit at full size, slow and fast corners, with the memory macros derated to each corner | every unit: every net routed, 0 DRC violations. The five that hold macros (lv_ddc, lv_corr, lv_detect, lv_assoc, lv_regs) laid out again under the derates on the current RTL: worst setup +60.1 ps (lv_regs, slow corner), worst hold +0.02 ps (lv_corr, fast corner). lv_ingest, lv_fpe and lv_solve, which hold no macro, keep their earlier layouts; tables in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr` (pnr-ddc, pnr-corr, pnr-detect, pnr-assoc, pnr-regs, pnr-check) |
 | routed unit netlists against the RTL | lv_ddc, lv_corr, lv_detect, lv_assoc and lv_regs proved equivalent to the current RTL in this run, lv_ingest, lv_fpe and lv_solve to their unchanged RTL in earlier runs, each inside `lv_top` with the other units compared at their ports | proved | `make pnr` (pnr-equivalence) |
-| synthesized netlist from unknown state | every control output known one cycle into reset and for 200 cycles after it | known | `make netlist-reset` |
-| one 63-chip ping through the synthesized netlist in the four-state simulator (top_netlist_ping, 2,038,135 cycles) | record bit-exact with the model, every check passed but the engine trace, which the netlist does not give; 2,001 s for the whole target | record bit-exact | `make netlist-test` |
+| synthesized netlist of the current RTL from unknown state | every control output known one cycle into reset and for 200 cycles after it | known | `make netlist-reset` |
+| one 63-chip ping through the synthesized netlist of the current RTL in the four-state simulator (top_netlist_ping, 2,038,135 cycles) | record bit-exact with the model, every check passed but the engine trace, which the netlist does not give; 44 minutes beside other runs | record bit-exact | `make netlist-test` (netlist-test-lv_top) |
 
 ## Levee-USBL
 
@@ -357,7 +357,7 @@ refinement passes and have not been measured again since (see Known issues).
 | limits: Doppler, a sidelobe on the direct peak, hard-switched pings, near sources, a slip on an element of leverage 1 | tables in the datapath specification (Limits) | stated | `make usbl-limits-study` |
 | layout of the Levee-USBL units, slow and fast corners, with the memory macros derated to each corner | lv_detect and lv_assoc in their phase builds (the CORDIC as a block of the detector) and lv_usbl_regs, laid out again under the derates on the current RTL, and lv_usbl_unwrap and lv_usbl_dir, which hold no macro, from their earlier runs: every net routed, 0 DRC violations, worst setup +73.1 ps (lv_usbl_regs, slow corner), worst hold +5.3 ps (lv_cordic, fast corner); tables in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr TOP=lv_usbl_top` (pnr-cordic, pnr-detect, pnr-assoc, pnr-usbl_regs, pnr-check) |
 | routed unit netlists against the RTL | lv_cordic, lv_detect, lv_assoc and lv_usbl_regs proved equivalent to the current RTL in this run, lv_usbl_unwrap and lv_usbl_dir in earlier runs | proved | `make pnr-equivalence TOP=lv_usbl_top` |
-| one Levee-USBL ping through the `lv_usbl_top` netlist in the four-state simulator (usbl_ping_3d, 2,358,659 cycles) | record bit-exact, offered 10,000 cycles after its close; every check passed but the engine trace, which the netlist does not give | bit-exact | `make netlist-test` (netlist-test-lv_usbl_top) |
+| one Levee-USBL ping through the `lv_usbl_top` netlist of the current RTL in the four-state simulator (usbl_ping_3d, 2,358,659 cycles) | record bit-exact, offered 10,000 cycles after its close; every check passed but the engine trace, which the netlist does not give | bit-exact | `make netlist-test` (netlist-test-lv_usbl_top) |
 | the `lv_usbl_top` netlist from unknown state | every control output known one cycle into reset and for 200 cycles after it | known | `make netlist-reset` (netlist-reset-lv_usbl_top) |
 | synthesis of `lv_usbl_top`, full size, ASAP7 slow corner at 450 MHz, memory macros derated | 199,055 cells, 91,678.8 um2; worst slack +14.0 ps in the netlist, +252.7 ps by the layout estimate | no negative slack | `make synth TOP=lv_usbl_top` |
 | synthesis of `lv_top` with the shared units as they are now, memory macros derated | 187,881 cells (0.61 % above the 186,739 of release 1.0), 89,775.9 um2; worst slack +166.3 ps in the netlist, +254.8 ps by the layout estimate | no negative slack | `make synth` |
