@@ -95,19 +95,17 @@ testbenches are built at -O2 with link-time optimization, coverage counts the
 lines and branches of the RTL alone, and the model keeps the case folders that
 it writes in `build/model_cache` by the content of the model and the case
 definition, so that a second run and the mutant runs skip that step. On a
-clean clone with CI set and an empty HOME, on an otherwise idle machine with 8
-cores, the parts of `.ci/run` took: lint 4 s, elab 1 s, test 2,253 s with
-formal beside it (90 tests: 84 passed and 6 failed only their listed
-known-issue check, and 17 of 17 proof and cover tasks passed in 655 s),
-coverage 5 s (every file at 90 % or more, every cover point hit but the one
-excluded), and mutants 504 s in a run of their own (40 of 41 rows run killed,
-and m40 did not build because the script split a quoted group of compiler
-flags; after that fix m40 was killed by its test in 44 s in a run of its own).
-That makes about 47 minutes, above the half hour that the requirements aim at
-and the 40 minutes on 8 cores that a release allows (see Known issues). The
-test and coverage run was made on a commit whose RTL, model and runner are
-those of this one. The whole `.ci/run` was not timed in one piece, and no run
-with its jobs held to 4 cores was made.
+clean clone with CI set and an empty HOME, on an 8-core machine on which two
+netlist simulations ran beside it for its first 38 minutes, the whole
+`.ci/run` passed in 2,846 s (47 minutes): lint 4 s, elab 1 s, test 2,372 s
+with formal beside it (99 tests: 93 passed and 6 failed only their listed
+known-issue check, and 17 of 17 proof and cover tasks passed in 650 s),
+coverage 6 s (every file at 90 % or more, every cover point hit but the one
+excluded), and mutants 461 s (40 of 40 rows run killed). That is above the
+half hour that the requirements aim at and the 40 minutes on 8 cores that a
+release allows (see Known issues). The run was made on a commit whose RTL,
+model, tests and scripts are those of this one, and no run with its jobs held
+to 4 cores was made.
 
 The RTL file list is `rtl/lv_top.f`, and the simulation models of the ASAP7
 memory macros are listed in `rtl/sim/macros.f`. The tools that run each step,
@@ -232,9 +230,9 @@ printed by `make test`.
 | solve latency T_SOLVE | 2,396 cycles, constant | at most 2,400 | `make test` (unit_solver_program) |
 | correlator, one channel-sample at 511 chips | 2,045 cycles | at most 2,048 | `make test` (unit_corr) |
 | detector, cycles per update | 16.0 | 32 | `make test` (unit_detect_full) |
-| line and branch coverage of the RTL, generated tables excluded | 99.7 % of 4,297 lines, 99.7 % of 4,136 branches | 90 % | `make coverage` |
-| cover points of the checkers | 57 of 57 hit, none excluded | all | `make coverage` |
-| mutants (deliberate one-line faults, 34 rows drawn across all eight units) | 25 of 25 run killed; 3 proved equivalent by eqy, 2 waived with reasons, 1 does not build, 3 lines rewritten since the draw | all | `make mutants` |
+| line and branch coverage of the Levee-TDOA and shared RTL with the data of both top levels, generated tables excluded | 99.8 % of 4,435 lines, 99.7 % of 4,962 branches, every file at 90 % or more | 90 % | `make coverage` |
+| cover points of the Levee-TDOA checkers | 58 of 58 hit, none excluded | all | `make coverage` |
+| mutants (deliberate one-line faults, 50 rows drawn across the units of both tops) | 40 of 40 run killed; 3 proved equivalent by eqy, 2 waived with reasons, 1 does not build, 4 lines rewritten since the draw | all | `make mutants` |
 | frames processed once per code in index order; one arrival per detector window, closed within its bound; solver done a fixed number of cycles after start; no fix lost or duplicated under backpressure | proved unbounded by k-induction (k = 3 to 16) at 2 channels, 2 codes, 8 taps | proved | `make formal` |
 | synthesis, full size, ASAP7 slow corner at 450 MHz, release 1.0 RTL | 186,739 cells, 89,664 um2; worst slack +95.3 ps in the netlist, +267.3 ps by the layout estimate (the RTL as it is now: see Levee-USBL measured results) | no negative slack | `make synth` |
 | layout of each unit at full size, slow and fast corners, with the memory macros derated to each corner | every unit: every net routed, 0 DRC violations. The five that hold macros (lv_ddc, lv_corr, lv_detect, lv_assoc, lv_regs) laid out again under the derates on the current RTL: worst setup +60.1 ps (lv_regs, slow corner), worst hold +0.02 ps (lv_corr, fast corner). lv_ingest, lv_fpe and lv_solve, which hold no macro, keep their earlier layouts; tables in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr` (pnr-ddc, pnr-corr, pnr-detect, pnr-assoc, pnr-regs, pnr-check) |
@@ -538,9 +536,9 @@ other check of that test still fails the run.
   together span 2**47 samples or more can wrap the index under an open
   window (datapath specification, Decimating filter). Neither can happen at
   full size.
-- Continuous integration misses its time. On an idle 8-core machine the
-  parts of `.ci/run` add up to about 47 minutes (test with formal
-  beside it 2,253 s, mutants 504 s), against the requirements' aim of
+- Continuous integration misses its time. On an 8-core machine shared with
+  two netlist simulations, `.ci/run` took 47 minutes (test with formal
+  beside it 2,372 s, mutants 461 s), against the requirements' aim of
   30 minutes and the 40 minutes on 8 cores that a release allows, and the
   run with its jobs held to 4 cores, which a release allows 80 minutes, has
   not been measured. About 70 top-level cases of 100
