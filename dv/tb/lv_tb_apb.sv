@@ -245,6 +245,16 @@ module lv_tb_apb (
     return is_write(access.kind) ? access.strobe : 4'h0;
   endfunction
 
+  // Drive the setup phase of a transfer
+  task automatic start_setup(input access_t access);
+    paddr  <= access.addr;
+    pwrite <= is_write(access.kind);
+    pwdata <= access.data;
+    pstrb  <= strobe_of(access);
+    psel   <= 1'b1;
+    phase  <= PHASE_SETUP;
+  endtask
+
   // Count cycles since the end of the last block reset, like the block's own counter
   always_ff @(posedge clk) block_cycle <= (rst_n === 1'b1) ? block_cycle + 1 : 0;
 
@@ -301,12 +311,7 @@ module lv_tb_apb (
                 position <= position + 1;
               end
               default: begin
-                paddr  <= script[position].addr;
-                pwrite <= is_write(script[position].kind);
-                pwdata <= script[position].data;
-                pstrb  <= strobe_of(script[position]);
-                psel   <= 1'b1;
-                phase  <= PHASE_SETUP;
+                start_setup(script[position]);
               end
             endcase
           end
@@ -321,12 +326,7 @@ module lv_tb_apb (
             position <= position + 1;
             release_limit <= frames_accepted + script[position].extra_frames;
             if (due(position + 1) && is_transfer(script[position+1].kind)) begin
-              paddr  <= script[position+1].addr;
-              pwrite <= is_write(script[position+1].kind);
-              pwdata <= script[position+1].data;
-              pstrb  <= strobe_of(script[position+1]);
-              psel   <= 1'b1;
-              phase  <= PHASE_SETUP;
+              start_setup(script[position+1]);
             end else begin
               phase <= PHASE_IDLE;
             end
@@ -404,12 +404,7 @@ module lv_tb_apb (
             // Start a chained transfer's setup phase in the edge that ends this access phase
             if (script[position].chain) begin
               if (due(position + 1) && is_transfer(script[position+1].kind)) begin
-                paddr  <= script[position+1].addr;
-                pwrite <= is_write(script[position+1].kind);
-                pwdata <= script[position+1].data;
-                pstrb  <= strobe_of(script[position+1]);
-                psel   <= 1'b1;
-                phase  <= PHASE_SETUP;
+                start_setup(script[position+1]);
               end else begin
                 $display("apb: ERROR access %0d cannot follow the chained write at once", position + 1);
                 errors <= errors + 1;
