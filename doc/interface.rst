@@ -352,7 +352,8 @@ a code disabled      the access phase of the CODE_EN write that clears the code'
 
 A RUN fall or a disable that comes after the handshake of a window's closing
 frame, but before association has judged that frame's marker (some 550
-cycles at the digitizers' rate, more under input backpressure), finds the
+cycles at the digitizers' rate with codes of up to 64 chips, 4L - 256 more
+when the longest CODE_LEN is L > 64, more under input backpressure), finds the
 window either closing under the close rule or still open. Its record is then
 either solved or ABORTED, and a model must accept both.
 
@@ -361,10 +362,14 @@ end's delay from the event to the close. That delay is not constant. The
 detector takes a correlator beat only at the end of its 16-cycle update slot,
 which runs freely, so the delay takes one of 16 consecutive values by where
 the closing frame falls in that slot, even when the input is never held off.
-At the digitizers' rate the record is offered 20,548 to 20,563 cycles after
-its closing frame. Nine records of a 7-chip code gave that range in a run
-outside the make targets, at 2,343 to 2,344 cycles a frame, and
-``top_latency_real`` (``make test-long``) gives 20,556. With input
+At the digitizers' rate and with codes of up to 64 chips the record is
+offered 20,548 to 20,563 cycles after its closing frame. When the longest
+CODE_LEN is L > 64 chips, the correlator reads T = 4L taps instead of 256
+(datapath specification, Correlator) and the range moves up by 4L - 256
+cycles. Runs outside the make targets at 2,343 to 2,344 cycles a frame gave
+20,548 to 20,563 with a 7-chip code, 20,801 to 20,810 with 127 chips and
+21,321 to 21,324 with 255 chips, and ``top_latency_real`` (``make test-long``)
+gives 20,556 with 63 chips. With input
 backpressure, the regular cases of ``make test``
 give 22,241 to 22,310 cycles from the closing frame with 63-chip codes (from
 ``top_stale_wrap`` to ``top_close_burst``), more with longer codes (24,274 at

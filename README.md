@@ -394,9 +394,10 @@ other check of that test still fails the run.
   timing hold at every carrier raised these figures (from 5.5 and 8.4 us) and
   the 0 dB rms error (from 1.47 to 1.76 us).
 - Measured from the handshake of the frame that closes a window, a record
-  leaves 20,548 to 20,563 cycles later at 192 kS/s (20,556 in
-  top_latency_real, the range over the 16 positions of the detector's update
-  slot), above 20,000, and 22,241 (63 chips) to 36,548 cycles (511 chips)
+  leaves 20,548 to 20,563 cycles later at 192 kS/s with codes of up to 64
+  chips (20,556 in top_latency_real, the range over the 16 positions of the
+  detector's update slot), 4L - 256 cycles more when the longest CODE_LEN is
+  L > 64 chips, above 20,000, and 22,241 (63 chips) to 36,548 cycles (511 chips)
   later under input backpressure, because T_FIX counts from the close in
   association. While the sink stalls and the job queue is full, a close waits
   for room without bound.
