@@ -95,17 +95,16 @@ testbenches are built at -O2 with link-time optimization, coverage counts the
 lines and branches of the RTL alone, and the model keeps the case folders that
 it writes in `build/model_cache` by the content of the model and the case
 definition, so that a second run and the mutant runs skip that step. On a
-clean clone with CI set and an empty HOME, on an 8-core machine on which two
-netlist simulations ran beside it for its first 38 minutes, the whole
-`.ci/run` passed in 2,846 s (47 minutes): lint 4 s, elab 1 s, test 2,372 s
-with formal beside it (99 tests: 93 passed and 6 failed only their listed
-known-issue check, and 17 of 17 proof and cover tasks passed in 650 s),
-coverage 6 s (every file at 90 % or more, every cover point hit but the one
-excluded), and mutants 461 s (40 of 40 rows run killed). That is above the
-half hour that the requirements aim at and the 40 minutes on 8 cores that a
-release allows (see Known issues). The run was made on a commit whose RTL,
-model, tests and scripts are those of this one, and no run with its jobs held
-to 4 cores was made.
+clean clone with CI set and an empty HOME, on an otherwise idle 8-core
+machine, the whole `.ci/run` passed in 1,843 s (31 minutes): lint 2 s,
+elab 0 s, test 1,452 s with formal beside it (99 tests: 93 passed and 6
+failed only their listed known-issue check, and 17 of 17 proof and cover
+tasks passed in 295 s), coverage 3 s (every file at 90 % or more, every cover
+point hit but the one excluded), and mutants 388 s (40 of 40 rows run
+killed). That is within the 40 minutes on 8 cores that a release allows and
+above the half hour that the requirements aim at (see Known issues). The run
+was made on a commit whose RTL, model, tests and scripts are those of this
+one, and no run with its jobs held to 4 cores was made.
 
 The RTL file list is `rtl/lv_top.f`, and the simulation models of the ASAP7
 memory macros are listed in `rtl/sim/macros.f`. The tools that run each step,
@@ -537,13 +536,12 @@ other check of that test still fails the run.
   together span 2**47 samples or more can wrap the index under an open
   window (datapath specification, Decimating filter). Neither can happen at
   full size.
-- Continuous integration misses its time. On an 8-core machine shared with
-  two netlist simulations, `.ci/run` took 47 minutes (test with formal
-  beside it 2,372 s, mutants 461 s), against the requirements' aim of
-  30 minutes and the 40 minutes on 8 cores that a release allows, and the
-  run with its jobs held to 4 cores, which a release allows 80 minutes, has
-  not been measured. About 70 top-level cases of 100
-  to 700 s each share the time, most of it in the coverage build and in
+- Continuous integration misses its aim. On an otherwise idle 8-core
+  machine `.ci/run` took 31 minutes (test with formal beside it 1,452 s,
+  mutants 388 s), within the 40 minutes on 8 cores that a release allows but
+  above the requirements' aim of 30 minutes, and the run with its jobs held
+  to 4 cores, which a release allows 80 minutes, has not been measured.
+  About 70 top-level cases of 100 to 700 s each share the time, most of it in the coverage build and in
   fields where most frames pass while an association window waits. A second
   attempt that ran 49 more top-level cases in the plain build took
   1,709 s for test but left ten cover points unhit, because the tests that
