@@ -367,10 +367,10 @@ offered 20,548 to 20,563 cycles after its closing frame. When the longest
 CODE_LEN is L > 64 chips, the correlator reads T = 4L taps instead of 256
 (datapath specification, Correlator) and the range moves up by 4L - 256
 cycles. Runs outside the make targets at 2,343 to 2,344 cycles a frame gave
-20,548 to 20,563 with a 7-chip code, 20,801 to 20,810 with 127 chips and
+that range with a 7-chip code, 20,801 to 20,810 cycles with 127 chips and
 21,321 to 21,324 with 255 chips, and ``top_latency_real`` (``make test-long``)
-gives 20,556 with 63 chips. With input
-backpressure, the regular cases of ``make test``
+gives 20,556 with 63 chips. With input backpressure, the regular cases of
+``make test``
 give 22,241 to 22,310 cycles from the closing frame with 63-chip codes (from
 ``top_stale_wrap`` to ``top_close_burst``), more with longer codes (24,274 at
 127 chips in ``top_sweep_127``, 28,366 at 255 chips in ``top_multipath_255``

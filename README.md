@@ -541,8 +541,9 @@ other check of that test still fails the run.
   mutants 388 s), within the 40 minutes on 8 cores that a release allows but
   above the requirements' aim of 30 minutes, and the run with its jobs held
   to 4 cores, which a release allows 80 minutes, has not been measured.
-  About 70 top-level cases of 100 to 700 s each share the time, most of it in the coverage build and in
-  fields where most frames pass while an association window waits. A second
-  attempt that ran 49 more top-level cases in the plain build took
-  1,709 s for test but left ten cover points unhit, because the tests that
-  kept coverage did not reach them, and was taken back.
+  About 70 top-level cases of 100 to 700 s each share the time, most of it
+  in the coverage build and in fields where most frames pass while an
+  association window waits. A second attempt that ran 49 more top-level
+  cases in the plain build took 1,709 s for test but left ten cover points
+  unhit, because the tests that kept coverage did not reach them, and was
+  taken back.
