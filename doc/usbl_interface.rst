@@ -84,7 +84,9 @@ the carrier, as the section Digitizer and ping of the Levee-TDOA interface
 specification describes. A hard-switched ping is timed well enough to resolve
 the integers, but its in-band mirror image turns the peak phase by up to about
 0.003 turn at 18 kHz, as the section Limits of the Levee-USBL datapath
-specification gives.
+specification gives. The reference arrival tag is timed as the section
+Arrival accuracy of the Levee-TDOA datapath specification gives, with its
+condition on the code.
 
 Array
 -----
