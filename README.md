@@ -103,10 +103,13 @@ elab 0 s, test 1,452 s with formal beside it (99 tests: 93 passed and 6
 failed only their listed known-issue check, and 17 of 17 proof and cover
 tasks passed in 295 s), coverage 3 s (every file at 90 % or more, every cover
 point hit but the one excluded), and mutants 388 s (40 of 40 rows run
-killed). That is within the 40 minutes on 8 cores that a release allows and
-above the half hour that the requirements aim at (see Known issues). The run
-was made on a commit whose RTL, model, tests and scripts are those of this
-one, and no run with its jobs held to 4 cores was made.
+killed). A second such run passed in about 2,590 s (43 minutes) with the
+same results: test 2,090 s with formal in 456 s beside it, and mutants
+500 s. The first is within the 40 minutes on 8 cores that a release allows
+and the second is not, and both are above the half hour that the
+requirements aim at (see Known issues). Both runs were made on commits whose
+RTL, model, tests and scripts are those of this one, and no run with its
+jobs held to 4 cores was made.
 
 The RTL file list is `rtl/lv_top.f`, and the simulation models of the ASAP7
 memory macros are listed in `rtl/sim/macros.f`. The tools that run each step,
@@ -546,11 +549,12 @@ other check of that test still fails the run.
   together span 2**47 samples or more can wrap the index under an open
   window (datapath specification, Decimating filter). Neither can happen at
   full size.
-- Continuous integration misses its aim. On an otherwise idle 8-core
-  machine `.ci/run` took 31 minutes (test with formal beside it 1,452 s,
-  mutants 388 s), within the 40 minutes on 8 cores that a release allows but
-  above the requirements' aim of 30 minutes, and the run with its jobs held
-  to 4 cores, which a release allows 80 minutes, has not been measured.
+- Continuous integration misses its aim. Two runs of `.ci/run` on an
+  otherwise idle 8-core machine took 31 and 43 minutes (test with formal
+  beside it 1,452 and 2,090 s, mutants 388 and 500 s), above the
+  requirements' aim of 30 minutes, and the slower one above the 40 minutes
+  on 8 cores that a release allows. The run with its jobs held to 4 cores,
+  which a release allows 80 minutes, has not been measured.
   About 70 top-level cases of 100 to 700 s each share the time, most of it
   in the coverage build and in fields where most frames pass while an
   association window waits. A second attempt that ran 49 more top-level
