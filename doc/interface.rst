@@ -352,10 +352,11 @@ a code disabled      the access phase of the CODE_EN write that clears the code'
 
 A RUN fall or a disable that comes after the handshake of a window's closing
 frame, but before association has judged that frame's marker (some 550
-cycles at the digitizers' rate with codes of up to 64 chips, 4L - 256 more
-when the longest CODE_LEN is L > 64, more under input backpressure), finds the
-window either closing under the close rule or still open. Its record is then
-either solved or ABORTED, and a model must accept both.
+cycles at the digitizers' rate with codes of up to 64 chips, more with longer
+codes by the same amount as the record latency below, and more under input
+backpressure), finds the window either closing under the close rule or still
+open. Its record is then either solved or ABORTED, and a model must accept
+both.
 
 Measured from this event, the delay to the first beat is T_FIX plus the front
 end's delay from the event to the close. That delay is not constant. The

@@ -400,8 +400,8 @@ other check of that test still fails the run.
 - Measured from the handshake of the frame that closes a window, a record
   leaves 20,548 to 20,563 cycles later at 192 kS/s with codes of up to 64
   chips (20,556 in top_latency_real, the range over the 16 positions of the
-  detector's update slot), 4L - 256 cycles more when the longest CODE_LEN is
-  L > 64 chips, above 20,000, and 22,241 (63 chips) to 36,548 cycles (511 chips)
+  detector's update slot), more with longer codes (interface specification,
+  Latency), above 20,000, and 22,241 (63 chips) to 36,548 cycles (511 chips)
   later under input backpressure, because T_FIX counts from the close in
   association. While the sink stalls and the job queue is full, a close waits
   for room without bound.
@@ -550,11 +550,11 @@ other check of that test still fails the run.
   window (datapath specification, Decimating filter). Neither can happen at
   full size.
 - Continuous integration misses its aim. Two runs of `.ci/run` on an
-  otherwise idle 8-core machine took 31 and 43 minutes (test with formal
-  beside it 1,452 and 2,090 s, mutants 388 and 500 s), above the
-  requirements' aim of 30 minutes, and the slower one above the 40 minutes
-  on 8 cores that a release allows. The run with its jobs held to 4 cores,
-  which a release allows 80 minutes, has not been measured.
+  otherwise idle 8-core machine took 31 and 43 minutes (see Using the
+  repository), above the requirements' aim of 30 minutes, and the slower one
+  above the 40 minutes on 8 cores that a release allows. The run with its
+  jobs held to 4 cores, which a release allows 80 minutes, has not been
+  measured.
   About 70 top-level cases of 100 to 700 s each share the time, most of it
   in the coverage build and in fields where most frames pass while an
   association window waits. A second attempt that ran 49 more top-level
