@@ -33,11 +33,11 @@ TB_FILES := dv/tb/lv_tb_digitizer.sv dv/tb/lv_tb_apb.sv dv/tb/lv_tb_sink.sv dv/t
 
 include tools/tools.mk
 
-# Synthesis and timing at the slow corner
-SYNTH_DIR := $(BUILD)/synth
+# Synthesis and timing at the slow corner, each top in a folder of its own
+SYNTH_DIR = $(BUILD)/synth/$(TOP)
 SYNTH_SDC := syn/lv_top.sdc
 
-.PHONY: all lint elab test test-long coverage synth tb usbl-tb clean
+.PHONY: all lint elab test test-long coverage synth synth-top tb usbl-tb clean
 
 all: lint elab test
 
@@ -99,7 +99,14 @@ elab:
 	$(call ELAB_CMD,$(USBL_TOP),$(USBL_F))
 	@echo "elab: passed"
 
+# Synthesize both tops, going on past a failed one and failing at the end
+SYNTH_TOPS := lv_top $(USBL_TOP)
+
 synth:
+	@status=0; for top in $(SYNTH_TOPS); do \
+		$(MAKE) --no-print-directory synth-top TOP=$$top || status=1; done; exit $$status
+
+synth-top:
 	@echo "synth: $(TOP) at full size, reports in $(SYNTH_DIR)"
 	@mkdir -p $(SYNTH_DIR)
 	$(SYNTH_CMD) 2> $(SYNTH_DIR)/synth.log || (grep -E '^(ERROR|Warning)' $(SYNTH_DIR)/synth.log; exit 1)
@@ -351,11 +358,20 @@ PNR_BLOCK_UNITS = $(foreach unit,$(PNR_ALL_UNITS),$(PNR_BLOCKS_$(unit)))
 # cannot compare at their ports, so that each proof takes them whole
 PNR_UNBOXED = $(if $(filter $(USBL_TOP),$(TOP)),detect assoc)
 
-.PHONY: pnr pnr-synth pnr-check pnr-equivalence $(PNR_TARGETS)
+PNR_TOPS := lv_top $(USBL_TOP)
 
-pnr: pnr-synth
-	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || exit 1; done
-	@status=0; $(MAKE) --no-print-directory pnr-check || status=1; \
+.PHONY: pnr pnr-top pnr-synth pnr-check pnr-equivalence $(PNR_TARGETS)
+
+# Lay out both tops, going on past a failed one and failing at the end
+pnr:
+	@status=0; for top in $(PNR_TOPS); do \
+		$(MAKE) --no-print-directory pnr-top TOP=$$top || status=1; done; exit $$status
+
+# Lay out, check and prove every unit of TOP. A flow that stops leaves its
+# reports missing, which the check then fails on, so the other units go on.
+pnr-top: pnr-synth
+	@status=0; for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+		$(MAKE) --no-print-directory pnr-check || status=1; \
 		$(MAKE) --no-print-directory pnr-equivalence || status=1; exit $$status
 
 # Synthesize with the units kept and split them apart
