@@ -76,7 +76,7 @@ golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
-threads: ${EQ_THREADS:-2}
+threads: ${EQ_THREADS:-4}
 budget_wall_s: ${EQ_WALL_S:-1800}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
