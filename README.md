@@ -83,8 +83,8 @@ make solver-check      # random, moved and near-singular fields through the solv
 make bias-study        # float64 study of the peak bias, the carrier and the filter
 make multipath-study   # float64 study of first-path selection under a stronger echo
 make usbl-limits-study # float64 study of the Levee-USBL limits
-make synth             # synthesis and timing at the ASAP7 slow corner
-make pnr               # layout of every unit, sign-off checks and equivalence
+make synth             # synthesis and timing of both tops at the ASAP7 slow corner
+make pnr               # layout of every unit of both tops, sign-off checks and equivalence
 make netlist-reset     # the synthesized netlist from unknown state through reset
 make netlist-test      # one top-level case on the synthesized netlist
 ```
@@ -114,7 +114,14 @@ jobs held to 4 cores was made.
 The RTL file list is `rtl/lv_top.f`, and the simulation models of the ASAP7
 memory macros are listed in `rtl/sim/macros.f`. The tools that run each step,
 and their versions, are listed in `tools/README.rst`. The timing constraints,
-the layout settings and the layout results of each unit are in `syn/`.
+the layout settings and the layout results of each unit are in `syn/`. Each
+top holds 188,000 to 199,000 cells at full size, past the 40,000 that are laid
+out whole, so `make pnr` lays both out unit by unit at full size, from one
+configuration and one set of constraints, with every unit of each top laid
+out, checked and proved equivalent in the same run. The detector of
+`lv_usbl_top`, which holds more than 40,000 cells with its CORDIC, is laid
+out around the CORDIC, which is laid out first as a block of its own (Layout
+in `syn/README.rst`).
 
 ### Where each test runs
 
@@ -239,8 +246,8 @@ printed by `make test`.
 | mutants (deliberate one-line faults, 50 rows drawn across the units of both tops) | 40 of 40 run killed; 3 proved equivalent by eqy, 2 waived with reasons, 1 does not build, 4 lines rewritten since the draw | all | `make mutants` |
 | frames processed once per code in index order; one arrival per detector window, closed within its bound; solver done a fixed number of cycles after start; no fix lost or duplicated under backpressure | proved unbounded by k-induction (k = 3 to 16) at 2 channels, 2 codes, 8 taps | proved | `make formal` |
 | synthesis, full size, ASAP7 slow corner at 450 MHz, release 1.0 RTL | 186,739 cells, 89,664 um2; worst slack +95.3 ps in the netlist, +267.3 ps by the layout estimate (the RTL as it is now: see Levee-USBL measured results) | no negative slack | `make synth` |
-| layout of each unit at full size, slow and fast corners, with the memory macros derated to each corner | every unit: every net routed, 0 DRC violations. The five that hold macros (lv_ddc, lv_corr, lv_detect, lv_assoc, lv_regs) laid out again under the derates on the current RTL: worst setup +60.1 ps (lv_regs, slow corner), worst hold +0.02 ps (lv_corr, fast corner). lv_ingest, lv_fpe and lv_solve, which hold no macro, keep their earlier layouts; tables in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr` (pnr-ddc, pnr-corr, pnr-detect, pnr-assoc, pnr-regs, pnr-check) |
-| routed unit netlists against the RTL | lv_ddc, lv_corr, lv_detect, lv_assoc and lv_regs proved equivalent to the current RTL in this run, lv_ingest, lv_fpe and lv_solve to their unchanged RTL in earlier runs, each inside `lv_top` with the other units compared at their ports | proved | `make pnr` (pnr-equivalence) |
+| layout of each unit of `lv_top` at full size, slow and fast corners, with the memory macros derated to each corner | all eight units laid out on the current RTL in one run of `make pnr`: every net routed, 0 DRC violations, worst setup +17.2 ps (lv_ddc, slow corner), worst hold +5.1 ps (lv_fpe, fast corner); tables in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr` (pnr-top, pnr-check) |
+| routed unit netlists against the RTL | all eight units proved equivalent to the current RTL in the same run, each inside `lv_top` with the other units compared at their ports | proved | `make pnr` (pnr-equivalence) |
 | synthesized netlist of the current RTL from unknown state | every control output known one cycle into reset and for 200 cycles after it | known | `make netlist-reset` |
 | one 63-chip ping through the synthesized netlist of the current RTL in the four-state simulator (top_netlist_ping, 2,038,135 cycles) | record bit-exact with the model, every check passed but the engine trace, which the netlist does not give; 44 minutes beside other runs | record bit-exact | `make netlist-test` (netlist-test-lv_top) |
 
@@ -307,7 +314,8 @@ The ports, registers, record and targets are specified in
 `doc/usbl_interface.rst`, and the carrier phase, association window, unwrap,
 direction solve and limits in `doc/usbl_datapath.rst`. Software uses
 `include/lv_usbl_regs.h`. The RTL file list is `rtl/lv_usbl_top.f`.
-`make synth TOP=lv_usbl_top SYNTH_DIR=build/synth_usbl` synthesizes it, and
+`make synth` and `make pnr` take it after `lv_top` (`make synth-top
+TOP=lv_usbl_top` and `make pnr-top TOP=lv_usbl_top` take it alone), and
 `make usbl-limits-study` runs the float64 study of its limits.
 
 Every Levee-USBL top-level case (`top_usbl_*` in `make test`) runs through
@@ -357,11 +365,11 @@ refinement passes and have not been measured again since (see Known issues).
 | cover points of the Levee-USBL checkers | 53 of 54 hit, 1 excluded with its reason (see Known issues) | all | `make coverage` |
 | mutants of the companion's units (16 rows: lv_cordic, lv_usbl_unwrap, lv_usbl_dir, lv_usbl_regs, lv_regs_core, lv_fpe_seq and the phase-build lines of lv_detect and lv_assoc) | 16 of 16 killed, each by the test its row names | all | `make mutants` |
 | limits: Doppler, a sidelobe on the direct peak, hard-switched pings, near sources, a slip on an element of leverage 1 | tables in the datapath specification (Limits) | stated | `make usbl-limits-study` |
-| layout of the Levee-USBL units, slow and fast corners, with the memory macros derated to each corner | lv_detect and lv_assoc in their phase builds (the CORDIC as a block of the detector) and lv_usbl_regs, laid out again under the derates on the current RTL, and lv_usbl_unwrap and lv_usbl_dir, which hold no macro, from their earlier runs: every net routed, 0 DRC violations, worst setup +73.1 ps (lv_usbl_regs, slow corner), worst hold +5.3 ps (lv_cordic, fast corner); tables in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr TOP=lv_usbl_top` (pnr-cordic, pnr-detect, pnr-assoc, pnr-usbl_regs, pnr-check) |
-| routed unit netlists against the RTL | lv_cordic, lv_detect, lv_assoc and lv_usbl_regs proved equivalent to the current RTL in this run, lv_usbl_unwrap and lv_usbl_dir in earlier runs | proved | `make pnr-equivalence TOP=lv_usbl_top` |
+| layout of each unit of `lv_usbl_top` at full size, slow and fast corners, with the memory macros derated to each corner | all ten units, the detector and the association unit in their phase builds and the CORDIC as a block of the detector, laid out on the current RTL in the same run of `make pnr` as `lv_top`: every net routed, 0 DRC violations, worst setup +70.0 ps (lv_fpe, slow corner), worst hold +4.7 ps (lv_usbl_unwrap, fast corner); tables in `syn/README.rst` | every net routed, no DRC violation, no negative slack | `make pnr` (pnr-top, pnr-check) |
+| routed unit netlists against the RTL | all ten units proved equivalent to the current RTL in the same run, each inside `lv_usbl_top`, with the detector and the association unit taken whole in every proof | proved | `make pnr` (pnr-equivalence) |
 | one Levee-USBL ping through the `lv_usbl_top` netlist of the current RTL in the four-state simulator (usbl_ping_3d, 2,358,659 cycles) | record bit-exact, offered 10,000 cycles after its close; every check passed but the engine trace, which the netlist does not give | bit-exact | `make netlist-test` (netlist-test-lv_usbl_top) |
 | the `lv_usbl_top` netlist from unknown state | every control output known one cycle into reset and for 200 cycles after it | known | `make netlist-reset` (netlist-reset-lv_usbl_top) |
-| synthesis of `lv_usbl_top`, full size, ASAP7 slow corner at 450 MHz, memory macros derated | 199,055 cells, 91,678.8 um2; worst slack +14.0 ps in the netlist, +252.7 ps by the layout estimate | no negative slack | `make synth TOP=lv_usbl_top` |
+| synthesis of `lv_usbl_top`, full size, ASAP7 slow corner at 450 MHz, memory macros derated | 199,055 cells, 91,678.8 um2; worst slack +14.0 ps in the netlist, +252.7 ps by the layout estimate | no negative slack | `make synth` (synth-top) |
 | synthesis of `lv_top` with the shared units as they are now, memory macros derated | 187,881 cells (0.61 % above the 186,739 of release 1.0), 89,775.9 um2; worst slack +166.3 ps in the netlist, +254.8 ps by the layout estimate | no negative slack | `make synth` |
 | `lv_solve` with the shared sequencer against the `lv_solve` of release 1.0 | sequentially equivalent, cycle by cycle at every output, in 47 s | proved | `make solve-equivalence` |
 
@@ -455,6 +463,10 @@ other check of that test still fails the run.
   out, and the equivalence proof of the whole top level ran out of its budget,
   so each unit is proved inside the top level with the other units compared
   at their ports.
+- The equivalence checker takes none of the synthesis stages that each proof
+  names as hints, so every routed unit is proved without them. The proof of
+  `lv_usbl_unwrap` inside `lv_usbl_top` then needs four threads: on two it
+  ended without an answer at its 1,800 s budget, which `make pnr` fails.
 - The cases of `make test-long` (see Where each test runs) run in the plain
   build, so their coverage is not counted, and codes longer than 63 chips
   reach the top level of either block only there.
