@@ -59,19 +59,15 @@ ifneq ($(filter regs usbl_regs,$(UNIT)),)
 export CORE_UTILIZATION = 35
 endif
 
-# Repair hold to 30 ps in the correlator, because the hold slack into the
-# write data of its delay-line RAMs falls by 12 ps or more from the global
-# routes to the extracted wires. With no margin, the layout of the current
-# netlist met hold on the global routes by 8.4 ps and missed it by 3.4 ps at
-# the fast corner on the extracted wires, into the write data of one RAM.
+# Repair hold with a margin in the correlator and in the Levee-USBL register
+# block, because their hold slack into the write data of their RAMs falls
+# from the global routes to the extracted wires (by 12 ps or more in the
+# correlator and about 30 ps in the register block), past what a repair to
+# zero leaves. The layouts that missed without these margins are given in
+# Layout results of the README.rst in this folder.
 ifeq ($(UNIT),corr)
 export HOLD_SLACK_MARGIN = 30
 endif
-
-# Repair hold to 60 ps in the Levee-USBL register block, because its hold
-# slack falls by about 30 ps from the global routes to the extracted wires.
-# With no margin the write data of its record queue RAM missed hold by 18.6 ps
-# at the fast corner, and with 30 ps by 1.4 ps.
 ifeq ($(UNIT),usbl_regs)
 export HOLD_SLACK_MARGIN = 60
 endif
