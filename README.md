@@ -57,14 +57,14 @@ digitizers and the beacon's ping are specified in `doc/interface.rst`, the
 arithmetic of every stage in `doc/datapath.rst` and the solver program in
 `doc/solver.rst`. Software uses `include/lv_tdoa_regs.h`.
 
-The block times a ping to 2 us only when its code has no correlation sidelobe
-within 12 dB of the peak (datapath specification, Arrival accuracy) and the
-ping meets the assumption of the interface specification (Digitizer and
-ping): its chips are shaped before they are mixed to the carrier, or
-hard-switched chips flip within 4 degrees of a carrier peak or zero crossing.
-A hard-switched ping whose chip edges fall elsewhere on a carrier that is a
-multiple of 3 kHz is timed several microseconds late, because its mirror
-image lies in band.
+Timing to 2 us is promised only for a code whose correlation, through the chip
+shape, stays more than 12 dB below its main peak one chip or more from it
+(datapath specification, Arrival accuracy), and a ping that meets the
+assumption of the interface specification (Digitizer and ping): its chips are
+shaped before they are mixed to the carrier, or hard-switched chips flip
+within 4 degrees of a carrier peak or zero crossing. A hard-switched ping
+whose chip edges fall elsewhere on a carrier that is a multiple of 3 kHz is
+timed several microseconds late, because its mirror image lies in band.
 
 ## Using the repository
 
@@ -541,14 +541,14 @@ other check of that test still fails the run.
   No status bit flags it. A W_DET below 64 can close a detection window before
   the correlation peak of a short code and report a VALID fix from an early
   arrival.
-- Codes of 2, 3, 4, 6 or 8 chips, and longer codes with a sidelobe of about
-  a quarter of their length, are timed whole chips early, outside the 2 us of
-  the requirements, because first-path selection takes the sidelobe
-  (datapath specification, Arrival accuracy). No status bit flags it. In a
-  probe outside the make targets, the 8-chip code 0x000000C8 gave every
-  arrival 999.8 to 1,000.3 us early in VALID records, the sidelobe 6 chips
-  ahead, bit for bit with a model of the documented algorithm; Levee-USBL
-  gave its reference arrival tag as early.
+- A code whose correlation has a peak ahead of the main peak within 12 dB of
+  it can be timed whole chips early, outside the 2 us of the requirements,
+  because first-path selection takes that peak (datapath specification,
+  Arrival accuracy). No status bit flags it. In a probe outside the make
+  targets, the 8-chip code 0x000000C8 gave every arrival 999.8 to 1,000.3 us
+  early in VALID records, the peak 6 chips ahead, bit for bit with a model of
+  the documented algorithm; Levee-USBL gave its reference arrival tag as
+  early.
 - An arrival that waits behind a close while the sink stalls and the job
   queue is full is taken as current after 16 disables of its code or 16 rises
   of RUN during the wait, because the enable count and the epoch are 4 bits,
