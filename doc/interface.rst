@@ -265,14 +265,18 @@ Fix records
 
 Every ping of an enabled code gives one fix record of eight 64-bit beats on
 ``m_axis``, ``tlast`` on the eighth, provided the energy gate rejects every
-cross-correlation between enabled codes. For every two enabled codes, with L
-the length of the first and m the chips of the second inside its span at a
-given lag, the aperiodic cross-correlation C of their chip sequences at that
-lag must then satisfy ``C**2 * 2**GATE_SHIFT < L * m`` with a margin for the
-chip shape (see the datapath specification, Power and cells). Short codes at a small GATE_SHIFT can break it. A ping can then open
-windows of other codes, a record can hold arrivals of no single ping, and a
-ping can be left without a record of its own. Records leave in the order of
-their sequence numbers.
+cross-correlation between enabled codes, and provided the ping's correlation
+rises sharply enough to cross the detection rule (datapath specification,
+Power and cells). A code of 96 or more equal chips never does at the reset
+GATE_SHIFT and CFAR_ALPHA. For the gate to reject them, for every two enabled
+codes, with L the length of the first and m the chips of the second inside its
+span at a given lag, the aperiodic cross-correlation C of their chip sequences
+at that lag must satisfy ``C**2 * 2**GATE_SHIFT < L * m`` with a margin for
+the chip shape (see the datapath specification, Power and cells). Short codes
+at a small GATE_SHIFT can break it. A ping can then open windows of other
+codes, a record can hold arrivals of no single ping, and a ping can be left
+without a record of its own. Records leave in the order of their sequence
+numbers.
 
 ====  ===========  ============================================================================
 beat  bits         content

@@ -188,9 +188,9 @@ Direction records
 -----------------
 
 Every ping of an enabled code gives one record of eight 64-bit beats on
-``m_axis``, ``tlast`` on the eighth, under the limit on the code set that the
-Levee-TDOA interface specification gives (Fix records). Records leave in the order of their
-sequence numbers.
+``m_axis``, ``tlast`` on the eighth, under the provisos on the code set and
+the ping's correlation that the Levee-TDOA interface specification gives (Fix
+records). Records leave in the order of their sequence numbers.
 
 ====  ===========  ============================================================================
 beat  bits         content
