@@ -268,18 +268,19 @@ Arrival accuracy
 
 A noise-free ping that meets the assumptions of the Levee-TDOA interface
 specification (section Digitizer and ping), and whose envelope is shaped by a
-low-pass that is flat to 12 kHz, is timed within 0.25 us at every carrier
-from 18 to 32 kHz, with W_DET of 64 or more, for every code of up to 511
-chips whose correlation, through the chip shape, stays more than 12 dB below
-its main peak one chip or more from it. No code of 2, 3, 4, 6 or 8 chips
-meets this. A code whose correlation has a peak ahead of the main peak within
-12 dB of it can be timed whole chips early, because first-path selection
+low-pass that is flat to 12 kHz, is timed within 0.25 us at every carrier from
+18 to 32 kHz, with W_DET of 64 or more, for every code of up to 511 chips
+whose correlation, through the chip shape, stays more than 12 dB below its
+main peak one chip or more from it. No code of 2, 3, 4, 6 or 8 chips meets
+this. A code whose correlation has a peak ahead of the main peak within 12 dB
+of it can be timed whole chips early, because first-path selection
 (Candidates) takes that peak. The bias table was measured on pings of that
 envelope, and every band-limited ping of the cases below has it. The bias
 budget is 1 us of the 2 us. Sidelobes beside the main peak bias the
 interpolation, which the table does not remove: up to 0.12 us for the 63-chip
-Kasami codes, 0.02 us for the longer codes and 0.38 us for 0x00000001 of 8
-chips, which does not meet the condition.
+Kasami codes and 0.02 us for the longer codes (``make bias-study``), and 0.38
+us for 0x00000001 of 8 chips, which does not meet the condition, in a probe
+outside the make targets.
 
 A ping whose spectrum rolls off inside the band of the DDC filter, below
 about 12 kHz from the carrier, is timed with a bias of its own shape, which
