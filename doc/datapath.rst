@@ -278,9 +278,9 @@ of it can be timed whole chips early, because first-path selection
 envelope, and every band-limited ping of the cases below has it. The bias
 budget is 1 us of the 2 us. Sidelobes beside the main peak bias the
 interpolation, which the table does not remove: up to 0.12 us for the 63-chip
-Kasami codes and 0.02 us for the longer codes (``make bias-study``), and 0.38
-us for 0x00000001 of 8 chips, which does not meet the condition, in a probe
-outside the make targets.
+Kasami codes and 0.02 us for the longer codes (``make bias-study``), and, in a
+probe outside the make targets, 0.38 us for 0x00000001 of 8 chips, which does
+not meet the condition.
 
 A ping whose spectrum rolls off inside the band of the DDC filter, below
 about 12 kHz from the carrier, is timed with a bias of its own shape, which
