@@ -537,10 +537,14 @@ other check of that test still fails the run.
 - Codes whose cross-correlation passes the energy gate break the promise of
   one record per ping (interface specification, Fix records). Eight 9-chip
   codes at GATE_SHIFT 1 gave ten records for eight pings in a probe outside
-  the make targets, some of them VALID fixes from arrivals of several pings.
-  No status bit flags it. A W_DET below 64 can close a detection window before
-  the correlation peak of a short code and report a VALID fix from an early
-  arrival.
+  the make targets, some of them VALID fixes from arrivals of several pings. A
+  ping of 96 or more equal chips gives no record at the reset GATE_SHIFT and
+  CFAR_ALPHA, because its correlation ramps up too slowly to cross the
+  detection rule once the gate passes it: in probes outside the make targets
+  the block gave none for 96 and 127 chips, and a model of the documented
+  algorithm none for 96, 127, 255 and 511. No status bit flags either case. A
+  W_DET below 64 can close a detection window before the correlation peak of a
+  short code and report a VALID fix from an early arrival.
 - A code whose correlation has a peak ahead of the main peak within 12 dB of
   it can be timed whole chips early, outside the 2 us of the requirements,
   because first-path selection takes that peak (datapath specification,
